@@ -15,16 +15,21 @@ module ant_fifo #(
     output wire [COUNT_W-1:0] fifo_count
 );
 
+  localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer DEPTH_LAST = DEPTH - 1;
+  localparam [PTR_W-1:0] PTR_LAST = DEPTH_LAST[PTR_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
+
   // STORAGE
   reg     [  WIDTH-1:0] fifo_mem     [0:DEPTH-1];
-  reg     [COUNT_W-1:0] fifo_wr_ptr_q;
-  reg     [COUNT_W-1:0] fifo_rd_ptr_q;
+  reg     [  PTR_W-1:0] fifo_wr_ptr_q;
+  reg     [  PTR_W-1:0] fifo_rd_ptr_q;
   reg     [COUNT_W-1:0] fifo_count_q;
 
   wire                  fifo_push;
   wire                  fifo_pop;
 
-  assign fifo_in_ready  = (fifo_count_q != DEPTH[COUNT_W-1:0]);
+  assign fifo_in_ready  = (fifo_count_q != COUNT_FULL);
   assign fifo_out_valid = (fifo_count_q != {COUNT_W{1'b0}});
   assign fifo_out_data  = fifo_mem[fifo_rd_ptr_q];
   assign fifo_count     = fifo_count_q;
@@ -40,17 +45,15 @@ module ant_fifo #(
   // POINTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_wr_ptr_q <= {COUNT_W{1'b0}};
-      fifo_rd_ptr_q <= {COUNT_W{1'b0}};
+      fifo_wr_ptr_q <= {PTR_W{1'b0}};
+      fifo_rd_ptr_q <= {PTR_W{1'b0}};
       fifo_count_q  <= {COUNT_W{1'b0}};
     end else begin
       if (fifo_push) begin
-        fifo_wr_ptr_q <= (fifo_wr_ptr_q == DEPTH[COUNT_W-1:0] - 1'b1) ? {COUNT_W{1'b0}}
-            : fifo_wr_ptr_q + 1'b1;
+        fifo_wr_ptr_q <= (fifo_wr_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : fifo_wr_ptr_q + 1'b1;
       end
       if (fifo_pop) begin
-        fifo_rd_ptr_q <= (fifo_rd_ptr_q == DEPTH[COUNT_W-1:0] - 1'b1) ? {COUNT_W{1'b0}}
-            : fifo_rd_ptr_q + 1'b1;
+        fifo_rd_ptr_q <= (fifo_rd_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : fifo_rd_ptr_q + 1'b1;
       end
       if (fifo_push && !fifo_pop) begin
         fifo_count_q <= fifo_count_q + 1'b1;

@@ -72,10 +72,13 @@ module ant_top (
     output wire         irq
 );
 
+  // Shared include files define more names than the top uses.
+  /* verilator lint_off UNUSEDPARAM */
   `include "ant_params.vh"
   `include "ant_sideband.vh"
   `include "ant_regs.vh"
   `include "ant_events.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // RESET
   wire top_rst_n;

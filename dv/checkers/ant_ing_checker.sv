@@ -1,0 +1,131 @@
+// Bound assertions for ant_ing: output handshake, frame geometry, slot ownership and timeout.
+module ant_ing_checker #(
+    parameter int SLOTS  = 60,
+    parameter int SLOT_W = 6,
+    parameter int SB_W   = 24
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ing_tri_valid,
+    input logic                dpc_tri_ready,
+    input logic [       143:0] ing_tri_data,
+    input logic [    SB_W-1:0] ing_tri_sb,
+    input logic [         7:0] ing_words,
+    input logic [        11:0] ing_height,
+    input logic                ing_open,
+    input logic                ing_tout,
+    input logic                ing_al_valid,
+    input logic [  SLOT_W-1:0] ing_al_slot,
+    input logic [   SLOTS-1:0] pool_valid,
+    input logic [         2:0] al_fr_valid,
+    input logic [3*SLOT_W-1:0] al_fr_slot
+);
+
+  `include "ant_sideband.vh"
+
+  wire         xfer = ing_tri_valid && dpc_tri_ready;
+  wire         sof = ing_tri_sb[ANT_SB_SOF];
+  wire         sol = ing_tri_sb[ANT_SB_SOL];
+  wire         eol = ing_tri_sb[ANT_SB_EOL];
+  wire         eof = ing_tri_sb[ANT_SB_EOF];
+
+  // GEOMETRY COUNTERS
+  logic        in_line_q;
+  logic [11:0] beat_q;
+  logic [11:0] line_q;
+  logic [31:0] tout_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_line_q <= 1'b0;
+      beat_q    <= '0;
+      line_q    <= '0;
+    end else if (xfer) begin
+      in_line_q <= !eol;
+      beat_q    <= eol ? 12'd0 : beat_q + 1'b1;
+      if (eol) line_q <= eof ? 12'd0 : line_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tout_ready_q <= '0;
+    else if (!ing_open || !ing_tout) tout_ready_q <= '0;
+    else if (dpc_tri_ready || !ing_tri_valid) tout_ready_q <= tout_ready_q + 1'b1;
+  end
+
+  // HANDSHAKE
+  a_hold_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_tri_valid && !dpc_tri_ready |=> ing_tri_valid);
+  a_hold_data :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_tri_valid && !dpc_tri_ready |=> $stable(
+      ing_tri_data
+  ) && $stable(
+      ing_tri_sb
+  ));
+  a_valid_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_tri_valid |-> ing_open);
+
+  // LINES AND FRAMES
+  a_sol_once :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer |-> (sol == !in_line_q));
+  a_eol_at_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer |-> (eol == (beat_q == {ing_words, 2'b00} - 1'b1)));
+  a_line_number :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer |-> ing_tri_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == line_q);
+  a_sof_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer |-> (sof == (line_q == 12'd0 && beat_q == 12'd0)));
+  a_eof_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer |-> (eof == (eol && line_q == ing_height - 1'b1)));
+  a_fault_on_eof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_tri_valid && ing_tri_sb[ANT_SB_FAULT] |-> eof);
+  a_close_at_eof :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer && eof |=> !ing_open);
+  a_line_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_open |-> line_q < ing_height);
+
+  // SLOTS
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_al_valid |-> !pool_valid[ing_al_slot]);
+  a_free_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_fr_valid[0] |-> pool_valid[al_fr_slot[0+:SLOT_W]]);
+  a_pool_empty_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !ing_open |-> pool_valid == '0);
+  a_no_alloc_timed_out :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_tout && ing_open |-> !ing_al_valid);
+
+  // TIMEOUT CLOSES THE FRAME
+  // Counted in cycles the output could move, so back-pressure does not stretch the bound.
+  a_timeout_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tout_ready_q <= {8'd0, ing_height, 12'd0} + {8'd0, ing_height, 4'd0} * 2 + 32'd64);
+
+endmodule
+
+bind ant_ing ant_ing_checker #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W),
+    .SB_W  (ANT_SB_W)
+) u_ing_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ing_tri_valid(ing_tri_valid),
+    .dpc_tri_ready(dpc_tri_ready),
+    .ing_tri_data (ing_tri_data),
+    .ing_tri_sb   (ing_tri_sb),
+    .ing_words    (ing_words),
+    .ing_height   (ing_height),
+    .ing_open     (ing_open),
+    .ing_tout     (ing_tout),
+    .ing_al_valid (ing_al_valid),
+    .ing_al_slot  (ing_al_slot),
+    .pool_valid   (pool_valid),
+    .al_fr_valid  (al_fr_valid),
+    .al_fr_slot   (al_fr_slot)
+);

@@ -1,0 +1,276 @@
+// Bound assertions for ant_me: handshakes, output geometry, delay-line ownership and decisions.
+module ant_me_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        mrg_pix_valid,
+    input logic [79:0] mrg_pix_data,
+    input logic [23:0] mrg_pix_sb,
+    input logic        me_pix_ready,
+    input logic        ref_dec_valid,
+    input logic        ref_dec_use_ref,
+    input logic        me_dec_ready,
+    input logic        me_rf_req_valid,
+    input logic        me_out_valid,
+    input logic [79:0] me_out_row0,
+    input logic [79:0] me_out_row2,
+    input logic [23:0] me_out_sb,
+    input logic [12:0] me_out_mev,
+    input logic        tnr_pix_ready,
+    input logic [ 1:0] phase_q,
+    input logic [ 4:0] wr_ahead_q,
+    input logic [ 4:0] done_ahead_q,
+    input logic        pend_fire,
+    input logic [ 3:0] pend_bank_q,
+    input logic [ 7:0] pend_addr_q,
+    input logic        iss_fire,
+    input logic [ 3:0] iss_bank_q,
+    input logic [ 3:0] bank_below,
+    input logic        iss_below,
+    input logic        line_ready,
+    input logic [ 7:0] iss_word_q,
+    input logic [ 1:0] queue_count_q
+);
+
+  // The shared include files define more names than the checker uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ant_params.vh"
+  `include "ant_sideband.vh"
+  `include "ant_me_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  logic out_fire;
+  logic dec_fire;
+
+  assign out_fire = me_out_valid && tnr_pix_ready;
+  assign dec_fire = ref_dec_valid && me_dec_ready;
+
+  // RESET
+  // Flops take their reset value only at a clock edge when the simulation
+  // starts in reset, so the check starts one cycle into reset.
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_on PROCASSINIT */
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+      !me_pix_ready && !me_dec_ready && !me_out_valid && !me_rf_req_valid)
+  else $error("ant_me: handshake active in reset");
+
+  // HANDSHAKES
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_pix_valid && !me_pix_ready |=>
+        mrg_pix_valid && $stable(
+      mrg_pix_data
+  ) && $stable(
+      mrg_pix_sb
+  ))
+  else $error("ant_me: input beat changed while stalled");
+
+  a_dec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_dec_valid && !me_dec_ready |=> ref_dec_valid && $stable(
+      ref_dec_use_ref
+  ))
+  else $error("ant_me: decision changed while stalled");
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_out_valid && !tnr_pix_ready |=>
+        me_out_valid && $stable(
+      me_out_row0
+  ) && $stable(
+      me_out_row2
+  ) && $stable(
+      me_out_sb
+  ) && $stable(
+      me_out_mev
+  ))
+  else $error("ant_me: output beat changed while stalled");
+
+  a_no_refine :
+  assert property (@(posedge clk) disable iff (!rst_n) !me_rf_req_valid)
+  else $error("ant_me: refine request without a search");
+
+  // OUTPUT GEOMETRY
+  logic                out_in_line_q;
+  logic                out_in_frame_q;
+  logic [ANT_SB_W-1:0] out_line_sb_q;
+  logic [ ANT_Y_W-1:0] out_last_line_q;
+  logic [ANT_BEAT_W:0] out_beat_q;
+  logic [ANT_BEAT_W:0] out_line_beats_q;
+  logic                out_use_ref_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_in_line_q    <= 1'b0;
+      out_in_frame_q   <= 1'b0;
+      out_line_sb_q    <= '0;
+      out_last_line_q  <= '0;
+      out_beat_q       <= '0;
+      out_line_beats_q <= '0;
+      out_use_ref_q    <= 1'b0;
+    end else if (out_fire) begin
+      out_in_line_q <= !me_out_sb[ANT_SB_EOL];
+      out_beat_q    <= me_out_sb[ANT_SB_EOL] ? '0 : out_beat_q + 1'b1;
+      if (me_out_sb[ANT_SB_SOL]) begin
+        out_line_sb_q <= me_out_sb;
+      end
+      if (me_out_sb[ANT_SB_SOF]) begin
+        out_in_frame_q <= 1'b1;
+        out_use_ref_q  <= me_out_mev[ANT_MEV_USE_REF];
+      end
+      if (me_out_sb[ANT_SB_EOF]) begin
+        out_in_frame_q <= 1'b0;
+      end
+      if (me_out_sb[ANT_SB_EOL]) begin
+        out_last_line_q <= me_out_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W];
+        if (out_line_sb_q[ANT_SB_SOF] || me_out_sb[ANT_SB_SOF]) begin
+          out_line_beats_q <= out_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_out_sol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> (me_out_sb[ANT_SB_SOL] == !out_in_line_q))
+  else $error("ant_me: line start out of place");
+
+  a_out_sof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && me_out_sb[ANT_SB_SOF] |->
+        me_out_sb[ANT_SB_SOL] && !out_in_frame_q
+        && (me_out_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == '0))
+  else $error("ant_me: frame start out of place");
+
+  a_out_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && me_out_sb[ANT_SB_SOL] && !me_out_sb[ANT_SB_SOF] |->
+        out_in_frame_q
+        && (me_out_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == out_last_line_q + 1'b1))
+  else $error("ant_me: line number out of order");
+
+  a_out_eof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && me_out_sb[ANT_SB_EOF] |-> me_out_sb[ANT_SB_EOL])
+  else $error("ant_me: frame end off a line end");
+
+  a_out_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && me_out_sb[ANT_SB_FAULT] |-> me_out_sb[ANT_SB_EOL])
+  else $error("ant_me: fault flag off a line end");
+
+  a_out_line_const :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && !me_out_sb[ANT_SB_SOL] |->
+        me_out_sb[ANT_SB_FAULT-1:ANT_SB_PAR] == out_line_sb_q[ANT_SB_FAULT-1:ANT_SB_PAR])
+  else $error("ant_me: line sideband changed within a line");
+
+  a_out_line_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && me_out_sb[ANT_SB_EOL] && !out_line_sb_q[ANT_SB_SOF]
+      && !me_out_sb[ANT_SB_SOF] |-> (out_beat_q + 1'b1 == out_line_beats_q))
+  else $error("ant_me: line length differs from the frame's first line");
+
+  // VECTORS AND DECISIONS
+  a_zero_vector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_out_valid |-> (me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB] == '0))
+  else $error("ant_me: nonzero vector without a search");
+
+  a_use_ref_const :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && !me_out_sb[ANT_SB_SOF] && out_in_frame_q |->
+        (me_out_mev[ANT_MEV_USE_REF] == out_use_ref_q))
+  else $error("ant_me: use_ref changed within a frame");
+
+  // Decisions taken minus frames started: one decision may wait for the next
+  // frame while the current one still leaves.
+  logic [1:0] dec_lead_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_lead_q <= 2'd0;
+    end else begin
+      dec_lead_q <= dec_lead_q + {1'b0, dec_fire} - {1'b0, out_fire && me_out_sb[ANT_SB_SOF]};
+    end
+  end
+
+  a_dec_before_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && me_out_sb[ANT_SB_SOF] |-> (dec_lead_q != 2'd0))
+  else $error("ant_me: frame left without its decision");
+
+  a_dec_one_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_lead_q <= 2'd2)
+  else $error("ant_me: more than one decision per frame");
+
+  // DELAY LINE OWNERSHIP
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_ahead_q <= 5'd17) && (done_ahead_q <= wr_ahead_q))
+  else $error("ant_me: line counts out of range");
+
+  // Line y+16 shares line y's bank only behind the row0 read of each word.
+  a_no_overwrite_row0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_fire && (pend_bank_q == iss_bank_q) && (done_ahead_q != '0) |->
+        (pend_addr_q < iss_word_q))
+  else $error("ant_me: row0 line overwritten before it was read");
+
+  a_no_overwrite_row2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_fire && iss_below && (line_ready || (iss_word_q != '0)) |->
+        (pend_bank_q != bank_below))
+  else $error("ant_me: row2 line overwritten");
+
+  // BANK TURNS
+  a_turns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(iss_fire && pend_fire) && (!pend_fire || (phase_q == ANT_ME_WRITE_PHASE)))
+  else $error("ant_me: write and read on one cycle");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 2'(ANT_ME_QUEUE_DEPTH))
+  else $error("ant_me: output queue overflow");
+
+endmodule
+
+bind ant_me ant_me_checker u_me_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mrg_pix_valid  (mrg_pix_valid),
+    .mrg_pix_data   (mrg_pix_data),
+    .mrg_pix_sb     (mrg_pix_sb),
+    .me_pix_ready   (me_pix_ready),
+    .ref_dec_valid  (ref_dec_valid),
+    .ref_dec_use_ref(ref_dec_use_ref),
+    .me_dec_ready   (me_dec_ready),
+    .me_rf_req_valid(me_rf_req_valid),
+    .me_out_valid   (me_out_valid),
+    .me_out_row0    (me_out_row0),
+    .me_out_row2    (me_out_row2),
+    .me_out_sb      (me_out_sb),
+    .me_out_mev     (me_out_mev),
+    .tnr_pix_ready  (tnr_pix_ready),
+    .phase_q        (phase_q),
+    .wr_ahead_q     (wr_ahead_q),
+    .done_ahead_q   (done_ahead_q),
+    .pend_fire      (pend_fire),
+    .pend_bank_q    (pend_bank_q),
+    .pend_addr_q    (pend_addr_q),
+    .iss_fire       (iss_fire),
+    .iss_bank_q     (iss_bank_q),
+    .bank_below     (bank_below),
+    .iss_below      (iss_below),
+    .line_ready     (line_ready),
+    .iss_word_q     (iss_word_q),
+    .queue_count_q  (queue_count_q)
+);

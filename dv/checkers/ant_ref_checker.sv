@@ -1,0 +1,223 @@
+// Bound assertions of the reference engine.
+module ant_ref_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 31:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [255:0] m_axi_wdata,
+    input logic [ 31:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [  1:0] m_axi_bresp,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [ 31:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [255:0] m_axi_rdata,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_rlast,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic         ref_wr_ready,
+    input logic         ref_mc_req_ready,
+    input logic         ref_rf_req_ready,
+    input logic         ref_dec_valid,
+    input logic         ref_dec_use_ref,
+    input logic         me_dec_ready,
+    input logic         ref_mc_rsp_valid,
+    input logic         ref_rf_rsp_valid,
+    input logic         ref_fill_valid,
+    input logic [  1:0] ref_valid_q,
+    input logic         ctx_par_q,
+    input logic         ctx_use_q,
+    input logic [ 31:0] ctx_base_rd_q,
+    input logic [ 11:0] ctx_height_q,
+    input logic [ 15:0] ctx_pitch_q,
+    input logic [  4:0] rd_ledger_count,
+    input logic [  4:0] wr_live_q,
+    input logic [  4:0] wr_stale_q,
+    input logic         fill_we,
+    input logic [  5:0] fill_slot,
+    input logic         mc_rd_en,
+    input logic         rf_rd_en,
+    input logic [  5:0] mc_rd_slot
+);
+
+  // AXI HANDSHAKE STABILITY
+  ap_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));
+  ap_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wstrb)
+      && $stable(m_axi_wlast));
+  ap_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) && $stable(m_axi_arlen));
+  // B and R are driven by the subordinate; these check the environment.
+  ap_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(m_axi_bresp));
+  ap_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(m_axi_rdata) && $stable(m_axi_rresp)
+      && $stable(m_axi_rlast));
+
+  // BURST SHAPE
+  ap_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen < 8'd16 && ({20'd0, m_axi_awaddr[11:0]} + ({24'd0, m_axi_awlen} + 32'd1) * 32) <= 32'd4096);
+  ap_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen < 8'd16 && ({20'd0, m_axi_araddr[11:0]} + ({24'd0, m_axi_arlen} + 32'd1) * 32) <= 32'd4096);
+  ap_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid == 4'd0);
+
+  // W BEATS PER ACCEPTED AW
+  logic [7:0] aw_len_q[0:31];
+  logic [5:0] aw_wr_q;
+  logic [5:0] aw_rd_q;
+  logic [7:0] w_beat_q;
+  wire        aw_hs = m_axi_awvalid && m_axi_awready;
+  wire        w_hs = m_axi_wvalid && m_axi_wready;
+  wire        aw_pending = aw_wr_q != aw_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_wr_q  <= '0;
+      aw_rd_q  <= '0;
+      w_beat_q <= '0;
+    end else begin
+      if (aw_hs) begin
+        aw_len_q[aw_wr_q[4:0]] <= m_axi_awlen;
+        aw_wr_q <= aw_wr_q + 1'b1;
+      end
+      if (w_hs) begin
+        if (m_axi_wlast) begin
+          w_beat_q <= '0;
+          aw_rd_q  <= aw_rd_q + 1'b1;
+        end else begin
+          w_beat_q <= w_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  ap_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_pending);
+  ap_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_hs && aw_pending |-> m_axi_wlast == (w_beat_q == aw_len_q[aw_rd_q[4:0]]));
+  ap_aw_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) (aw_wr_q - aw_rd_q) <= 6'd16);
+
+  // OUTSTANDING READS
+  logic [5:0] rd_out_q;
+  wire ar_hs = m_axi_arvalid && m_axi_arready;
+  wire r_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_out_q <= '0;
+    else rd_out_q <= rd_out_q + {5'd0, ar_hs} - {5'd0, r_end && rd_out_q != 6'd0};
+  end
+
+  ap_rd_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_out_q <= 6'd16);
+  ap_rd_ledger :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, rd_ledger_count} == rd_out_q);
+  ap_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> rd_out_q != 6'd0);
+  ap_wr_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, wr_live_q} + {1'b0, wr_stale_q}) <= 6'd16);
+
+  // REFERENCE READ ONLY WHILE VALID
+  // A new AR needs a valid reference buffer for the reading frame, so after an error the
+  // reference is never read until it has been rewritten.
+  logic ar_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_held_q <= 1'b0;
+    else ar_held_q <= m_axi_arvalid && !m_axi_arready;
+  end
+
+  ap_ar_valid_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !ar_held_q |-> ctx_use_q && ref_valid_q[!ctx_par_q]);
+  ap_ar_in_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_araddr >= ctx_base_rd_q
+      && m_axi_araddr < ctx_base_rd_q + {20'd0, ctx_height_q} * {16'd0, ctx_pitch_q});
+
+  // INTERNAL HANDSHAKES AND BANK USE
+  ap_dec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_dec_valid && !me_dec_ready |=> ref_dec_valid && $stable(ref_dec_use_ref));
+  ap_band_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mc_rd_en && rf_rd_en));
+  ap_band_fill_mc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_we && mc_rd_en && fill_slot == mc_rd_slot));
+
+  // RESET
+  ap_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready
+      || ref_wr_ready || ref_mc_req_ready || ref_rf_req_ready || ref_dec_valid || ref_mc_rsp_valid
+      || ref_rf_rsp_valid || ref_fill_valid));
+
+endmodule
+
+bind ant_ref ant_ref_checker u_ref_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_axi_awid      (m_axi_awid),
+    .m_axi_awaddr    (m_axi_awaddr),
+    .m_axi_awlen     (m_axi_awlen),
+    .m_axi_awvalid   (m_axi_awvalid),
+    .m_axi_awready   (m_axi_awready),
+    .m_axi_wdata     (m_axi_wdata),
+    .m_axi_wstrb     (m_axi_wstrb),
+    .m_axi_wlast     (m_axi_wlast),
+    .m_axi_wvalid    (m_axi_wvalid),
+    .m_axi_wready    (m_axi_wready),
+    .m_axi_bresp     (m_axi_bresp),
+    .m_axi_bvalid    (m_axi_bvalid),
+    .m_axi_bready    (m_axi_bready),
+    .m_axi_araddr    (m_axi_araddr),
+    .m_axi_arlen     (m_axi_arlen),
+    .m_axi_arvalid   (m_axi_arvalid),
+    .m_axi_arready   (m_axi_arready),
+    .m_axi_rdata     (m_axi_rdata),
+    .m_axi_rresp     (m_axi_rresp),
+    .m_axi_rlast     (m_axi_rlast),
+    .m_axi_rvalid    (m_axi_rvalid),
+    .m_axi_rready    (m_axi_rready),
+    .ref_wr_ready    (ref_wr_ready),
+    .ref_mc_req_ready(ref_mc_req_ready),
+    .ref_rf_req_ready(ref_rf_req_ready),
+    .ref_dec_valid   (ref_dec_valid),
+    .ref_dec_use_ref (ref_dec_use_ref),
+    .me_dec_ready    (me_dec_ready),
+    .ref_mc_rsp_valid(ref_mc_rsp_valid),
+    .ref_rf_rsp_valid(ref_rf_rsp_valid),
+    .ref_fill_valid  (ref_fill_valid),
+    .ref_valid_q     (ref_valid_q),
+    .ctx_par_q       (ctx_par_q),
+    .ctx_use_q       (ctx_use_q),
+    .ctx_base_rd_q   (ctx_base_rd_q),
+    .ctx_height_q    (ctx_height_q),
+    .ctx_pitch_q     (ctx_pitch_q),
+    .rd_ledger_count (fill_rd_count),
+    .wr_live_q       (u_wr.wr_live_q),
+    .wr_stale_q      (u_wr.wr_stale_q),
+    .fill_we         (fill_we),
+    .fill_slot       (fill_slot),
+    .mc_rd_en        (mc_rd_en),
+    .rf_rd_en        (rf_rd_en),
+    .mc_rd_slot      (mc_rd_slot)
+);

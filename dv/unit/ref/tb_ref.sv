@@ -1,0 +1,910 @@
+// Unit testbench of the reference engine with an AXI4 memory responder.
+`timescale 1ns / 1ps
+module tb_ref;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ant_params.vh"
+  `include "ant_regs.vh"
+  `include "ant_sideband.vh"
+  `include "ant_events.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int MaxW = 320;
+  localparam int MaxH = 64;
+  localparam int McLatency = 6;
+  localparam logic [31:0] BaseA0 = 32'h0010_0000;
+  localparam logic [31:0] BaseB0 = 32'h0020_0000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #1 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic [ANT_CFG_W-1:0] cfg_bank[2];
+  logic ing_fs_valid = 0;
+  logic ing_fs_parity = 0;
+  logic tnr_wr_valid = 0;
+  logic [ANT_MDATA_W-1:0] tnr_wr_data = '0;
+  logic [ANT_SB_W-1:0] tnr_wr_sb = '0;
+  wire ref_wr_ready;
+  logic tnr_mc_req_valid = 0;
+  logic [ANT_Y_W-1:0] tnr_mc_req_line = '0;
+  logic [ANT_BEAT_W-1:0] tnr_mc_req_beat = '0;
+  logic [ANT_MV_W-1:0] tnr_mc_req_mvx = '0;
+  logic [ANT_MV_W-1:0] tnr_mc_req_mvy = '0;
+  wire ref_mc_req_ready;
+  wire ref_mc_rsp_valid;
+  wire [ANT_MDATA_W-1:0] ref_mc_rsp_data;
+  wire ref_mc_rsp_ok;
+  wire ref_dec_valid;
+  wire ref_dec_use_ref;
+  logic me_dec_ready = 0;
+  wire ref_fill_valid;
+  wire [ANT_Y_W-1:0] ref_fill_line;
+  wire [ANT_BAND_ADDR_W-1:0] ref_fill_word;
+  wire [ANT_AXI_DATA_W-1:0] ref_fill_data;
+  logic me_rf_req_valid = 0;
+  logic [ANT_Y_W-1:0] me_rf_req_line0 = '0;
+  logic [ANT_Y_W-1:0] me_rf_req_line1 = '0;
+  logic [ANT_X_W:0] me_rf_req_x = '0;
+  wire ref_rf_req_ready;
+  wire ref_rf_rsp_valid;
+  wire [48*ANT_CPIX_W-1:0] ref_rf_rsp_data0;
+  wire [48*ANT_CPIX_W-1:0] ref_rf_rsp_data1;
+  wire [3:0] awid;
+  wire [31:0] awaddr;
+  wire [7:0] awlen;
+  wire [2:0] awsize;
+  wire [1:0] awburst;
+  wire [3:0] awcache;
+  wire [2:0] awprot;
+  wire awvalid;
+  logic awready = 0;
+  wire [255:0] wdata;
+  wire [31:0] wstrb;
+  wire wlast;
+  wire wvalid;
+  logic wready = 0;
+  logic [3:0] bid = '0;
+  logic [1:0] bresp = '0;
+  logic bvalid = 0;
+  wire bready;
+  wire [3:0] arid;
+  wire [31:0] araddr;
+  wire [7:0] arlen;
+  wire [2:0] arsize;
+  wire [1:0] arburst;
+  wire [3:0] arcache;
+  wire [2:0] arprot;
+  wire arvalid;
+  logic arready = 0;
+  logic [3:0] rid = '0;
+  logic [255:0] rdata = '0;
+  logic [1:0] rresp = '0;
+  logic rlast = 0;
+  logic rvalid = 0;
+  wire rready;
+  wire [1:0] ref_buf_valid;
+  wire [5:0] ref_ev;
+  logic wr_ready_w;
+  logic mc_ready_w;
+  logic rf_ready_w;
+
+  always_comb wr_ready_w = ref_wr_ready;
+  always_comb mc_ready_w = ref_mc_req_ready;
+  always_comb rf_ready_w = ref_rf_req_ready;
+
+  ant_ref dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cfg_bank0   (cfg_bank[0]),
+      .csr_cfg_bank1   (cfg_bank[1]),
+      .ing_fs_valid    (ing_fs_valid),
+      .ing_fs_parity   (ing_fs_parity),
+      .tnr_wr_valid    (tnr_wr_valid),
+      .tnr_wr_data     (tnr_wr_data),
+      .tnr_wr_sb       (tnr_wr_sb),
+      .ref_wr_ready    (ref_wr_ready),
+      .tnr_mc_req_valid(tnr_mc_req_valid),
+      .tnr_mc_req_line (tnr_mc_req_line),
+      .tnr_mc_req_beat (tnr_mc_req_beat),
+      .tnr_mc_req_mvx  (tnr_mc_req_mvx),
+      .tnr_mc_req_mvy  (tnr_mc_req_mvy),
+      .ref_mc_req_ready(ref_mc_req_ready),
+      .ref_mc_rsp_valid(ref_mc_rsp_valid),
+      .ref_mc_rsp_data (ref_mc_rsp_data),
+      .ref_mc_rsp_ok   (ref_mc_rsp_ok),
+      .ref_dec_valid   (ref_dec_valid),
+      .ref_dec_use_ref (ref_dec_use_ref),
+      .me_dec_ready    (me_dec_ready),
+      .ref_fill_valid  (ref_fill_valid),
+      .ref_fill_line   (ref_fill_line),
+      .ref_fill_word   (ref_fill_word),
+      .ref_fill_data   (ref_fill_data),
+      .me_rf_req_valid (me_rf_req_valid),
+      .me_rf_req_line0 (me_rf_req_line0),
+      .me_rf_req_line1 (me_rf_req_line1),
+      .me_rf_req_x     (me_rf_req_x),
+      .ref_rf_req_ready(ref_rf_req_ready),
+      .ref_rf_rsp_valid(ref_rf_rsp_valid),
+      .ref_rf_rsp_data0(ref_rf_rsp_data0),
+      .ref_rf_rsp_data1(ref_rf_rsp_data1),
+      .m_axi_awid      (awid),
+      .m_axi_awaddr    (awaddr),
+      .m_axi_awlen     (awlen),
+      .m_axi_awsize    (awsize),
+      .m_axi_awburst   (awburst),
+      .m_axi_awcache   (awcache),
+      .m_axi_awprot    (awprot),
+      .m_axi_awvalid   (awvalid),
+      .m_axi_awready   (awready),
+      .m_axi_wdata     (wdata),
+      .m_axi_wstrb     (wstrb),
+      .m_axi_wlast     (wlast),
+      .m_axi_wvalid    (wvalid),
+      .m_axi_wready    (wready),
+      .m_axi_bid       (bid),
+      .m_axi_bresp     (bresp),
+      .m_axi_bvalid    (bvalid),
+      .m_axi_bready    (bready),
+      .m_axi_arid      (arid),
+      .m_axi_araddr    (araddr),
+      .m_axi_arlen     (arlen),
+      .m_axi_arsize    (arsize),
+      .m_axi_arburst   (arburst),
+      .m_axi_arcache   (arcache),
+      .m_axi_arprot    (arprot),
+      .m_axi_arvalid   (arvalid),
+      .m_axi_arready   (arready),
+      .m_axi_rid       (rid),
+      .m_axi_rdata     (rdata),
+      .m_axi_rresp     (rresp),
+      .m_axi_rlast     (rlast),
+      .m_axi_rvalid    (rvalid),
+      .m_axi_rready    (rready),
+      .ref_buf_valid   (ref_buf_valid),
+      .ref_ev          (ref_ev)
+  );
+
+  // ERRORS
+  int errors = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED (too many errors)");
+      $finish;
+    end
+  endtask
+
+  // COMPANDING MODEL
+  function automatic logic [15:0] compand(logic [19:0] p);
+    int k;
+    longint c;
+    if (p < 20'h4000) return p[15:0];
+    k = 19;
+    while (p < (20'd1 << k)) k--;
+    c = 16384 + 8192 * (k - 14) + ((longint'(p) - (longint'(1) << k) + (longint'(1) << (k - 14))) >> (k - 13));
+    return (c > 65535) ? 16'hFFFF : c[15:0];
+  endfunction
+
+  function automatic logic [19:0] decompand(logic [15:0] c);
+    int k;
+    int m;
+    if (c < 16384) return {4'd0, c};
+    k = 14 + ((int'(c) - 16384) >> 13);
+    m = (int'(c) - 16384) & 8191;
+    return 20'((1 << k) + (m << (k - 13)));
+  endfunction
+
+  function automatic int mirror(int v, int n);
+    if (v < 0) v = -v;
+    else if (v >= n) v = 2 * n - 2 - v;
+    if (v < 0) v = -v;
+    else if (v >= n) v = 2 * n - 2 - v;
+    return v;
+  endfunction
+
+  // CONFIGURATION
+  typedef struct {
+    int width;
+    int height;
+    int frac;
+    bit restart;
+    logic [31:0] base_a;
+    logic [31:0] base_b;
+    int pitch;
+    int rd_wdog;
+    int wr_wdog;
+    int deadline;
+  } cfg_t;
+
+  function automatic logic [ANT_CFG_W-1:0] pack_cfg(cfg_t c);
+    logic [ANT_CFG_W-1:0] b;
+    b = '0;
+    b[ANT_CFG_EN_LSB] = 1'b1;
+    b[ANT_CFG_FRAC_LSB+:ANT_CFG_FRAC_W] = c.frac[1:0];
+    b[ANT_CFG_RESTART_LSB] = c.restart;
+    b[ANT_CFG_WIDTH_LSB+:ANT_CFG_WIDTH_W] = c.width[11:0];
+    b[ANT_CFG_HEIGHT_LSB+:ANT_CFG_HEIGHT_W] = c.height[11:0];
+    b[ANT_CFG_BASE_A_LSB+:ANT_CFG_BASE_W] = c.base_a;
+    b[ANT_CFG_BASE_B_LSB+:ANT_CFG_BASE_W] = c.base_b;
+    b[ANT_CFG_PITCH_LSB+:ANT_CFG_PITCH_W] = c.pitch[15:0];
+    b[ANT_CFG_RD_WDOG_LSB+:ANT_CFG_WDOG_W] = c.rd_wdog[15:0];
+    b[ANT_CFG_WR_WDOG_LSB+:ANT_CFG_WDOG_W] = c.wr_wdog[15:0];
+    b[ANT_CFG_DEADLINE_LSB+:ANT_CFG_DEADLINE_W] = c.deadline[19:0];
+    return b;
+  endfunction
+
+  // AXI4 MEMORY RESPONDER
+  logic [255:0] mem[logic [26:0]];
+  typedef struct {
+    logic [31:0] addr;
+    int len;
+    longint due;
+    logic [1:0] resp;
+  } burst_t;
+  burst_t aw_q[$];
+  burst_t b_q[$];
+  burst_t r_q[$];
+  int w_beat = 0;
+  int r_beat = 0;
+  bit w_err_acc = 0;
+  logic [31:0] rd_err_lo = 32'hFFFF_FFFF;
+  logic [31:0] rd_err_hi = 32'h0;
+  logic [31:0] wr_err_lo = 32'hFFFF_FFFF;
+  logic [31:0] wr_err_hi = 32'h0;
+  bit hang_r = 0;
+  bit hang_w = 0;
+  bit hang_b = 0;
+  int lat_min = 100;
+  int lat_max = 400;
+  int stall_pct = 20;
+  longint last_r_due = 0;
+  longint last_b_due = 0;
+
+  function automatic logic [1:0] err_resp(logic [31:0] a, logic [31:0] lo, logic [31:0] hi);
+    if (a >= lo && a <= hi) return a[9] ? ANT_AXI_RESP_DECERR : ANT_AXI_RESP_SLVERR;
+    return ANT_AXI_RESP_OKAY;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_q.delete();
+      b_q.delete();
+      r_q.delete();
+      w_beat <= 0;
+      r_beat <= 0;
+      awready <= 0;
+      wready <= 0;
+      arready <= 0;
+      bvalid <= 0;
+      rvalid <= 0;
+      rlast <= 0;
+      last_r_due = 0;
+      last_b_due = 0;
+    end else begin
+      // AW and AR
+      if (awvalid && awready) begin
+        burst_t bu;
+        bu.addr = awaddr;
+        bu.len = int'(awlen) + 1;
+        bu.due = 0;
+        bu.resp = err_resp(awaddr, wr_err_lo, wr_err_hi);
+        aw_q.push_back(bu);
+        if (awaddr[11:0] + bu.len * 32 > 4096) fail("AW crosses 4 KB");
+        if (awsize != 3'd5 || awburst != 2'b01 || awid != 0 || awcache != 4'b0011 || awprot != 0) fail("AW attributes");
+      end
+      if (arvalid && arready) begin
+        burst_t bu;
+        bu.addr = araddr;
+        bu.len = int'(arlen) + 1;
+        bu.due = cycle + $urandom_range(lat_max, lat_min);
+        if (bu.due < last_r_due) bu.due = last_r_due;
+        last_r_due = bu.due;
+        bu.resp = err_resp(araddr, rd_err_lo, rd_err_hi);
+        r_q.push_back(bu);
+        if (araddr[11:0] + bu.len * 32 > 4096) fail("AR crosses 4 KB");
+        if (arsize != 3'd5 || arburst != 2'b01 || arid != 0 || arcache != 4'b0011 || arprot != 0) fail("AR attributes");
+      end
+      awready <= !hang_w && ($urandom_range(99) >= stall_pct);
+      arready <= $urandom_range(99) >= stall_pct;
+
+      // W
+      if (wvalid && wready) begin
+        if (aw_q.size() == 0) begin
+          fail("W beat without AW");
+        end else begin
+          logic [26:0] idx;
+          idx = 27'(aw_q[0].addr >> 5) + 27'(w_beat);
+          if (!mem.exists(idx)) mem[idx] = '0;
+          for (int i = 0; i < 32; i++) if (wstrb[i]) mem[idx][8*i+:8] = wdata[8*i+:8];
+          if (wlast != (w_beat == aw_q[0].len - 1)) fail("WLAST position");
+          if (w_beat == aw_q[0].len - 1) begin
+            burst_t bu;
+            bu = aw_q.pop_front();
+            bu.due = cycle + $urandom_range(lat_max, lat_min);
+            if (bu.due < last_b_due) bu.due = last_b_due;
+            last_b_due = bu.due;
+            b_q.push_back(bu);
+            w_beat <= 0;
+          end else begin
+            w_beat <= w_beat + 1;
+          end
+        end
+      end
+      wready <= !hang_w && ($urandom_range(99) >= stall_pct);
+
+      // B
+      if (bvalid && bready) begin
+        bvalid <= 0;
+        void'(b_q.pop_front());
+      end else if (!bvalid && !hang_b && b_q.size() > 0 && b_q[0].due <= cycle) begin
+        bvalid <= 1;
+        bresp <= b_q[0].resp;
+      end
+
+      // R
+      if (rvalid && rready) begin
+        rvalid <= 0;
+        if (r_beat == r_q[0].len - 1) begin
+          void'(r_q.pop_front());
+          r_beat <= 0;
+        end else begin
+          r_beat <= r_beat + 1;
+        end
+      end else if (!rvalid && !hang_r && r_q.size() > 0 && r_q[0].due <= cycle
+                   && $urandom_range(99) >= stall_pct) begin
+        logic [26:0] idx;
+        idx = 27'(r_q[0].addr >> 5) + 27'(r_beat);
+        rvalid <= 1;
+        rdata <= mem.exists(idx) ? mem[idx] : {8{32'hDEAD_BEEF}};
+        rresp <= r_q[0].resp;
+        rlast <= (r_beat == r_q[0].len - 1);
+      end
+    end
+  end
+
+  // RESET BEHAVIOUR
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (awvalid || wvalid || arvalid || bready || rready || ref_wr_ready || ref_mc_req_ready
+          || ref_rf_req_ready || ref_dec_valid || ref_mc_rsp_valid || ref_rf_rsp_valid || ref_fill_valid)
+        fail("valid or ready asserted in reset");
+    end
+  end
+
+  // EVENTS
+  int ev_count[6];
+
+  always @(posedge clk) begin
+    if (rst_n) for (int i = 0; i < 6; i++) if (ref_ev[i]) ev_count[i]++;
+  end
+
+  // FRAME STATE OF THE MODEL
+  logic [19:0] pix[2][MaxH][MaxW];  // last frame written to each buffer
+  cfg_t cur_cfg;
+  int frame_no = 0;
+  bit cur_use;
+  int cur_fail_line = -1;  // first failing line of the current fill, -1 if none
+  bit cur_fail_known = 1;  // fail line predicted exactly
+
+  // MC RESPONSES
+  typedef struct {
+    longint taken;
+    logic [ANT_MDATA_W-1:0] data;
+    bit ok;
+    bit check_ok;
+  } mc_exp_t;
+  mc_exp_t mc_q[$];
+  int mc_checked = 0;
+  int mc_ok_seen = 0;
+  int mc_bad_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ref_mc_rsp_valid) begin
+      if (mc_q.size() == 0) begin
+        fail("MC response without request");
+      end else begin
+        mc_exp_t e;
+        e = mc_q.pop_front();
+        if (cycle - e.taken != McLatency)
+          fail($sformatf("MC latency %0d", cycle - e.taken));
+        if (e.check_ok && ref_mc_rsp_ok != e.ok)
+          fail($sformatf("MC ok %0b expected %0b", ref_mc_rsp_ok, e.ok));
+        if (ref_mc_rsp_ok && e.ok && ref_mc_rsp_data != e.data)
+          fail($sformatf("MC data %h expected %h", ref_mc_rsp_data, e.data));
+        if (ref_mc_rsp_ok) mc_ok_seen++;
+        else mc_bad_seen++;
+        mc_checked++;
+      end
+    end
+  end
+
+  // FILL STREAM
+  int fill_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ref_fill_valid) begin
+      logic [255:0] exp_word;
+      int rd_buf;
+      rd_buf = (frame_no % 2) ? 0 : 1;
+      for (int i = 0; i < 16; i++)
+        exp_word[16*i+:16] = compand(pix[rd_buf][ref_fill_line][16*ref_fill_word+i]);
+      if (!cur_use) fail("fill beat in a frame without reference");
+      else if (ref_fill_data != exp_word)
+        fail($sformatf("fill data line %0d word %0d", ref_fill_line, ref_fill_word));
+      fill_checked++;
+    end
+  end
+
+  // REFINE RESPONSES
+  typedef struct {
+    longint taken;
+    logic [48*16-1:0] d0;
+    logic [48*16-1:0] d1;
+  } rf_exp_t;
+  rf_exp_t rf_q[$];
+  int rf_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ref_rf_rsp_valid) begin
+      if (rf_q.size() == 0) begin
+        fail("refine response without request");
+      end else begin
+        rf_exp_t e;
+        e = rf_q.pop_front();
+        if (cycle - e.taken != McLatency) fail("refine latency");
+        if (ref_rf_rsp_data0 != e.d0 || ref_rf_rsp_data1 != e.d1) fail("refine data");
+        rf_checked++;
+      end
+    end
+  end
+
+  // DRIVERS
+  // Inputs change at the falling edge; ready is sampled shortly after and holds until the rising edge.
+  task automatic wait_ready(ref logic ready_sig, input string what);
+    int spins;
+    spins = 0;
+    #0.2;
+    while (!ready_sig) begin
+      @(negedge clk);
+      #0.2;
+      spins++;
+      if (spins > 200000) begin
+        fail({"stuck waiting for ", what});
+        $display("wr used %0d avail %0d awvalid %0d wvalid %0d live %0d stale %0d giveup %0d discard %0d sof_allow %0d jobs %0d wj %0d/%0d",
+                 dut.u_wr.wr_used_q, dut.u_wr.wr_avail_q, awvalid, wvalid, dut.u_wr.wr_live_q,
+                 dut.u_wr.wr_stale_q, dut.u_wr.wr_giveup_q, dut.u_wr.wr_discard_q, dut.ref_sof_allow_q,
+                 dut.u_wr.wr_job_count, dut.u_wr.wr_wj_active_q, dut.u_wr.wr_wj_left_q);
+        $display("sb %h valid %0d ready %0d dec_valid %0d open %0d prev_done %0d aw_q %0d b_q %0d",
+                 tnr_wr_sb, tnr_wr_valid, ref_wr_ready, ref_dec_valid, dut.ref_open_q, dut.ref_prev_done_q,
+                 aw_q.size(), b_q.size());
+        $finish;
+      end
+    end
+  endtask
+
+  logic [19:0] new_pix[MaxH][MaxW];
+
+  task automatic pulse_fs(int n, cfg_t c);
+    cfg_bank[n%2] = pack_cfg(c);
+    @(negedge clk);
+    ing_fs_valid = 1;
+    ing_fs_parity = n[0];
+    @(negedge clk);
+    ing_fs_valid = 0;
+  endtask
+
+  task automatic take_decision(output bit use_ref);
+    longint t0;
+    t0 = cycle;
+    while (!ref_dec_valid) begin
+      @(negedge clk);
+      if (cycle - t0 > 200000) begin
+        fail("no decision");
+        $finish;
+      end
+    end
+    repeat ($urandom_range(3)) @(negedge clk);
+    use_ref = ref_dec_use_ref;
+    me_dec_ready = 1;
+    @(negedge clk);
+    me_dec_ready = 0;
+  endtask
+
+  function automatic logic [19:0] rand_pix();
+    int k;
+    k = $urandom_range(20, 0);
+    if (k == 20) return 20'hFFFFF;
+    if (k < 14) return 20'($urandom_range(16383));
+    return 20'((1 << k) + $urandom_range((1 << k) - 1));
+  endfunction
+
+  // One MC request, its expectation computed from the stored previous frame.
+  task automatic mc_request(int y, int b, int mvx, int mvy, int par);
+    mc_exp_t e;
+    int rd_buf;
+    int r;
+    int row;
+    rd_buf = par ? 0 : 1;
+    tnr_mc_req_valid = 1;
+    tnr_mc_req_line = y[11:0];
+    tnr_mc_req_beat = b[9:0];
+    tnr_mc_req_mvx = mvx[5:0];
+    tnr_mc_req_mvy = mvy[5:0];
+    r = mirror(y + mvy, cur_cfg.height);
+    for (int k = 0; k < 4; k++)
+      e.data[20*k+:20] = decompand(compand(pix[rd_buf][r][mirror(4 * b + k + mvx, cur_cfg.width)]));
+    row = y / 16;
+    e.ok = cur_use && (cur_fail_line < 0 || row < ((cur_fail_line < 16) ? 0 : (cur_fail_line - 16) / 16));
+    e.check_ok = cur_fail_known;
+    wait_ready(mc_ready_w, "MC ready");
+    e.taken = cycle;
+    mc_q.push_back(e);
+    @(negedge clk);
+    tnr_mc_req_valid = 0;
+  endtask
+
+  task automatic rf_request(int l0, int l1, int x, int par);
+    rf_exp_t e;
+    int rd_buf;
+    rd_buf = par ? 0 : 1;
+    me_rf_req_valid = 1;
+    me_rf_req_line0 = l0[11:0];
+    me_rf_req_line1 = l1[11:0];
+    me_rf_req_x = x[12:0];
+    for (int i = 0; i < 48; i++) begin
+      e.d0[16*i+:16] = compand(pix[rd_buf][l0][mirror(x + i, cur_cfg.width)]);
+      e.d1[16*i+:16] = compand(pix[rd_buf][l1][mirror(x + i, cur_cfg.width)]);
+    end
+    wait_ready(rf_ready_w, "refine ready");
+    e.taken = cycle;
+    rf_q.push_back(e);
+    @(negedge clk);
+    me_rf_req_valid = 0;
+  endtask
+
+  task automatic write_line(int y, int par, bit fault);
+    int beats;
+    beats = cur_cfg.width / 4;
+    for (int b = 0; b < beats; b++) begin
+      while ($urandom_range(99) < 15) @(negedge clk);
+      tnr_wr_valid = 1;
+      for (int k = 0; k < 4; k++) tnr_wr_data[20*k+:20] = new_pix[y][4*b+k];
+      tnr_wr_sb = '0;
+      tnr_wr_sb[ANT_SB_SOF] = (y == 0 && b == 0);
+      tnr_wr_sb[ANT_SB_SOL] = (b == 0);
+      tnr_wr_sb[ANT_SB_EOL] = (b == beats - 1);
+      tnr_wr_sb[ANT_SB_EOF] = (y == cur_cfg.height - 1 && b == beats - 1);
+      tnr_wr_sb[ANT_SB_PAR] = par[0];
+      tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] = y[11:0];
+      tnr_wr_sb[ANT_SB_FAULT] = fault && tnr_wr_sb[ANT_SB_EOF];
+      wait_ready(wr_ready_w, "write ready");
+      @(negedge clk);
+      tnr_wr_valid = 0;
+    end
+  endtask
+
+  // Runs one frame from its decision to its last write beat; opens the next frame halfway.
+
+  task automatic run_frame(cfg_t c, cfg_t next_c, bit fault, output bit use_ref);
+    int par;
+    int mvx;
+    int mvy;
+    par = frame_no % 2;
+    cur_cfg = c;
+    take_decision(use_ref);
+    cur_use = use_ref;
+    for (int y = 0; y < c.height; y++)
+      for (int x = 0; x < c.width; x++) new_pix[y][x] = rand_pix();
+    for (int y = 0; y < c.height; y++) begin
+      if (y == c.height / 2) fork
+        pulse_fs(frame_no + 1, next_c);
+      join_none
+      if (use_ref) begin
+        mvx = 2 * $signed($urandom_range(16)) - 16;
+        mvy = 2 * $signed($urandom_range(16)) - 16;
+        for (int b = 0; b < c.width / 4; b++) begin
+          if (b % 8 == 0) begin
+            mvx = 2 * $signed($urandom_range(16)) - 16;
+            mvy = 2 * $signed($urandom_range(16)) - 16;
+          end
+          mc_request(y, b, mvx, mvy, par);
+        end
+        if (cur_fail_line < 0 && cur_fail_known && y % 5 == 0 && y + 1 < c.height)
+          rf_request(y, y + 1, 16 * $signed($urandom_range(c.width / 16 - 1)) - 16, par);
+      end
+      write_line(y, par, fault);
+    end
+    for (int y = 0; y < c.height; y++)
+      for (int x = 0; x < c.width; x++) pix[par][y][x] = new_pix[y][x];
+    frame_no++;
+  endtask
+
+  // DRAM CHECK
+  task automatic check_dram(int par, cfg_t c);
+    logic [31:0] base;
+    int bad;
+    bad = 0;
+    base = par ? c.base_b : c.base_a;
+    for (int y = 0; y < c.height; y++)
+      for (int w = 0; w < c.width / 16; w++) begin
+        logic [26:0] idx;
+        logic [255:0] exp_word;
+        idx = 27'((base + 32'(y * c.pitch)) >> 5) + 27'(w);
+        for (int i = 0; i < 16; i++) exp_word[16*i+:16] = compand(pix[par][y][16*w+i]);
+        if (!mem.exists(idx) || mem[idx] != exp_word) bad++;
+      end
+    if (bad != 0) fail($sformatf("DRAM buffer %0d has %0d wrong words", par, bad));
+  endtask
+
+  // SCENARIO HELPERS
+  bit model_valid[2];
+  int steps = 0;
+
+  task automatic expect_use(string what, bit got, bit want);
+    steps++;
+    if (got !== want) fail($sformatf("%s: use_ref %0b expected %0b", what, got, want));
+    else $display("[%0d] frame %0d %s: use_ref %0b ok", cycle, frame_no, what, got);
+  endtask
+
+  // Waits until the last frame's writes have completed and compares DRAM.
+  task automatic settle_and_check(int par, cfg_t c);
+    repeat (2000) @(negedge clk);
+    check_dram(par, c);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 0;
+    tnr_wr_valid = 0;
+    tnr_mc_req_valid = 0;
+    me_rf_req_valid = 0;
+    ing_fs_valid = 0;
+    mc_q.delete();
+    rf_q.delete();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+    frame_no = 0;
+    cur_use = 0;
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    cfg_t c;
+    cfg_t c2;
+    bit use_ref;
+    int ev_before[6];
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    c.width = 320;
+    c.height = 48;
+    c.frac = 2;
+    c.restart = 0;
+    c.base_a = BaseA0;
+    c.base_b = BaseB0;
+    c.pitch = 1024;
+    c.rd_wdog = 2000;
+    c.wr_wdog = 2000;
+    c.deadline = 3000;
+    cfg_bank[0] = pack_cfg(c);
+    cfg_bank[1] = pack_cfg(c);
+    #0.5 rst_n = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+
+    // Clean frames: the first restarts, the next ones use the reference.
+    pulse_fs(0, c);
+    run_frame(c, c, 0, use_ref);
+    expect_use("first frame after reset", use_ref, 0);
+    run_frame(c, c, 0, use_ref);
+    expect_use("second frame", use_ref, 1);
+    check_dram(0, c);
+    c2 = c;
+    c2.restart = 1;
+    run_frame(c, c2, 0, use_ref);
+    expect_use("third frame", use_ref, 1);
+    check_dram(1, c);
+    run_frame(c2, c, 0, use_ref);
+    expect_use("restart command", use_ref, 0);
+    run_frame(c, c, 0, use_ref);
+    expect_use("after restart", use_ref, 1);
+
+    // Geometry and scale changes restart.
+    c2 = c;
+    c2.width = 256;
+    run_frame(c, c2, 0, use_ref);
+    expect_use("before width change", use_ref, 1);
+    run_frame(c2, c2, 0, use_ref);
+    expect_use("width change", use_ref, 0);
+    c = c2;
+    c2.frac = 1;
+    run_frame(c, c2, 0, use_ref);
+    expect_use("same width again", use_ref, 1);
+    run_frame(c2, c2, 0, use_ref);
+    expect_use("F change", use_ref, 0);
+    c = c2;
+    c2.pitch = 2048;
+    run_frame(c, c2, 0, use_ref);
+    expect_use("same F again", use_ref, 1);
+    run_frame(c2, c2, 0, use_ref);
+    expect_use("pitch change", use_ref, 0);
+    c = c2;
+    c2.height = 32;
+    run_frame(c, c2, 0, use_ref);
+    expect_use("same pitch again", use_ref, 1);
+    run_frame(c2, c2, 0, use_ref);
+    expect_use("height change", use_ref, 0);
+    c = c2;
+    c2.base_a = 32'h0040_0000;
+    run_frame(c, c, 0, use_ref);
+    expect_use("same height again", use_ref, 1);
+    // Frame n (buffer A, old base) then frame n+1 reading A with the new base.
+    if (frame_no % 2 == 1) run_frame(c, c, 0, use_ref);
+    run_frame(c, c2, 0, use_ref);
+    run_frame(c2, c2, 0, use_ref);
+    expect_use("base change", use_ref, 0);
+    c = c2;
+    run_frame(c, c, 0, use_ref);
+    run_frame(c, c, 0, use_ref);
+    expect_use("settled after base change", use_ref, 1);
+
+    // Ingress fault on the EOF beat keeps the buffer invalid.
+    run_frame(c, c, 1, use_ref);
+    expect_use("frame with FAULT", use_ref, 1);
+    run_frame(c, c, 0, use_ref);
+    expect_use("after FAULT frame", use_ref, 0);
+    run_frame(c, c, 0, use_ref);
+    expect_use("clean again", use_ref, 1);
+
+    // Read error halfway through the band fetch.
+    begin
+      int bad_line;
+      int rd_buf;
+      bad_line = 20;
+      rd_buf = (frame_no % 2) ? 0 : 1;
+      rd_err_lo = (rd_buf ? c.base_b : c.base_a) + 32'(bad_line * c.pitch);
+      rd_err_hi = rd_err_lo + 32'(c.width * 2 - 1);
+      cur_fail_line = bad_line;
+      ev_before = ev_count;
+      run_frame(c, c, 0, use_ref);
+      expect_use("frame with read error", use_ref, 1);
+      if (ev_count[0] - ev_before[0] != 1) fail("EV_RD_ERR count");
+      if (ref_buf_valid != 2'b00) fail("buffers valid after read error");
+      rd_err_lo = 32'hFFFF_FFFF;
+      rd_err_hi = 0;
+      cur_fail_line = -1;
+      run_frame(c, c, 0, use_ref);
+      expect_use("after read error", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      expect_use("two frames after read error", use_ref, 1);
+    end
+
+    // Write error on one burst of a frame.
+    begin
+      int wr_buf;
+      wr_buf = frame_no % 2;
+      wr_err_lo = (wr_buf ? c.base_b : c.base_a) + 32'(5 * c.pitch);
+      wr_err_hi = wr_err_lo + 32'd511;
+      ev_before = ev_count;
+      run_frame(c, c, 0, use_ref);
+      repeat (1000) @(negedge clk);
+      if (ev_count[1] - ev_before[1] != 1) fail("EV_WR_ERR count");
+      wr_err_lo = 32'hFFFF_FFFF;
+      wr_err_hi = 0;
+      run_frame(c, c, 0, use_ref);
+      expect_use("after write error", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      expect_use("two frames after write error", use_ref, 1);
+    end
+
+    // B deadline: responses slower than the deadline.
+    begin
+      c2 = c;
+      c2.deadline = 20;
+      run_frame(c, c2, 0, use_ref);
+      ev_before = ev_count;
+      lat_min = 300;
+      lat_max = 400;
+      run_frame(c2, c, 0, use_ref);
+      lat_min = 100;
+      repeat (1000) @(negedge clk);
+      if (ev_count[4] - ev_before[4] != 1) fail("EV_B_DEADLINE count");
+      run_frame(c, c, 0, use_ref);
+      expect_use("after B deadline", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      run_frame(c, c, 0, use_ref);
+      expect_use("recovered after B deadline", use_ref, 1);
+    end
+
+    // Write watchdog: the subordinate stops taking AW and W, then recovers.
+    begin
+      ev_before = ev_count;
+      fork
+        begin
+          repeat (3000) @(negedge clk);
+          hang_w = 1;
+          repeat (6000) @(negedge clk);
+          hang_w = 0;
+        end
+      join_none
+      run_frame(c, c, 0, use_ref);
+      wait (hang_w == 0);
+      repeat (2000) @(negedge clk);
+      if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count");
+      run_frame(c, c, 0, use_ref);
+      expect_use("after write watchdog", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      run_frame(c, c, 0, use_ref);
+      expect_use("recovered after write watchdog", use_ref, 1);
+    end
+
+    // Read watchdog: R stops in the middle of a fill, then recovers.
+    begin
+      ev_before = ev_count;
+      cur_fail_known = 0;
+      fork
+        begin
+          wait (ref_fill_valid && ref_fill_line == 10);
+          hang_r = 1;
+          repeat (5000) @(negedge clk);
+          hang_r = 0;
+        end
+      join_none
+      run_frame(c, c, 0, use_ref);
+      expect_use("frame with read watchdog", use_ref, 1);
+      cur_fail_known = 1;
+      if (ev_count[2] - ev_before[2] != 1) fail("EV_RD_WDOG count");
+      run_frame(c, c, 0, use_ref);
+      expect_use("after read watchdog", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      expect_use("recovered after read watchdog", use_ref, 1);
+    end
+
+    // Reset in mid-traffic with bursts outstanding, the responder reset alike.
+    begin
+      fork
+        run_frame(c, c, 0, use_ref);
+      join_none
+      repeat (3000) @(negedge clk);
+      disable fork;
+      do_reset(4);
+      // First cycle after reset: a frame start and an MC request, answered with ok = 0.
+      fork
+        pulse_fs(0, c);
+        mc_request(0, 0, 0, 0, 0);
+      join
+      repeat (20) @(negedge clk);
+      if (mc_q.size() != 0) fail("MC request after reset not answered");
+      if (ref_buf_valid != 2'b00) fail("buffers valid after reset");
+      run_frame(c, c, 0, use_ref);
+      expect_use("first frame after mid-traffic reset", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      expect_use("second frame after reset", use_ref, 1);
+      settle_and_check((frame_no - 1) % 2, c);
+    end
+
+    repeat (3000) @(negedge clk);
+    $display("checked %0d decisions, %0d MC responses (%0d ok, %0d spatial), %0d fill beats, %0d refine responses",
+             steps, mc_checked, mc_ok_seen, mc_bad_seen, fill_checked, rf_checked);
+    $display("events RD_ERR %0d WR_ERR %0d RD_WDOG %0d WR_WDOG %0d B_DEADLINE %0d RESTART %0d",
+             ev_count[0], ev_count[1], ev_count[2], ev_count[3], ev_count[4], ev_count[5]);
+    if (mc_checked < 1000 || fill_checked < 1000 || rf_checked < 10) fail("too little traffic checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $display("TEST FAILED (timeout)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,36 @@
++incdir+rtl/include
+rtl/common/ant_reset_sync.v
+rtl/common/ant_ram_sp.v
+rtl/common/ant_ram_1r1w.v
+rtl/common/ant_fifo.v
+rtl/ing/ant_ing_port.v
+rtl/ing/ant_ing_pool.v
+rtl/ing/ant_ing_align.v
+rtl/ing/ant_ing.v
+rtl/dpc/ant_dpc_lane.v
+rtl/dpc/ant_dpc.v
+rtl/mrg/ant_mrg_recip.v
+rtl/mrg/ant_mrg_noise.v
+rtl/mrg/ant_mrg_setup.v
+rtl/mrg/ant_mrg_expo.v
+rtl/mrg/ant_mrg_lane.v
+rtl/mrg/ant_mrg.v
+rtl/me/ant_me.v
+rtl/tnr/ant_tnr_sigma_index.v
+rtl/tnr/ant_tnr_tables.v
+rtl/tnr/ant_tnr_window.v
+rtl/tnr/ant_tnr_lane.v
+rtl/tnr/ant_tnr.v
+rtl/ref/ant_ref_compand.v
+rtl/ref/ant_ref_decompand.v
+rtl/ref/ant_ref_mirror.v
+rtl/ref/ant_ref_queue.v
+rtl/ref/ant_ref_band.v
+rtl/ref/ant_ref_wr.v
+rtl/ref/ant_ref_fill.v
+rtl/ref/ant_ref_mc.v
+rtl/ref/ant_ref_rf.v
+rtl/ref/ant_ref.v
+rtl/csr/ant_csr_events.v
+rtl/csr/ant_csr.v
+rtl/top/ant_top.v

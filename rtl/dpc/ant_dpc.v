@@ -1,0 +1,468 @@
+// Per-exposure defect correction: line windows and concealment of untrusted lines.
+module ant_dpc (
+    clk,
+    rst_n,
+    csr_cfg_bank0,
+    csr_cfg_bank1,
+    csr_map_we,
+    csr_map_idx,
+    csr_map_data,
+    csr_map_count,
+    ing_tri_valid,
+    ing_tri_data,
+    ing_tri_sb,
+    dpc_tri_ready,
+    dpc_out_valid,
+    dpc_out_data,
+    dpc_out_sb,
+    mrg_tri_ready,
+    dpc_ev
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files define many names this unit does not use.
+  `include "ant_params.vh"
+  `include "ant_sideband.vh"
+  `include "ant_regs.vh"
+  `include "ant_dpc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // CONFIGURATION AND DEFECT MAP
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shadow banks and map entries are read by the static map and the detector,
+  // which this build does not contain.
+  input wire [ANT_CFG_W-1:0] csr_cfg_bank0;
+  input wire [ANT_CFG_W-1:0] csr_cfg_bank1;
+  input wire csr_map_we;
+  input wire [ANT_DPC_MAP_IDX_W-1:0] csr_map_idx;
+  input wire [2*ANT_Y_W-1:0] csr_map_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [ANT_DPC_MAP_IDX_W:0] csr_map_count;
+
+  // TRIPLE STREAM IN
+  input wire ing_tri_valid;
+  input wire [ANT_TRIPLE_W-1:0] ing_tri_data;
+  input wire [ANT_SB_W-1:0] ing_tri_sb;
+  output wire dpc_tri_ready;
+
+  // TRIPLE STREAM OUT
+  output wire dpc_out_valid;
+  output wire [ANT_TRIPLE_W-1:0] dpc_out_data;
+  output wire [ANT_SB_W-1:0] dpc_out_sb;
+  input wire mrg_tri_ready;
+
+  // EVENTS
+  output wire [1:0] dpc_ev;
+
+  // RUN FLAG
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // BANK TURNS
+  reg [1:0] phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 2'd0;
+    end else begin
+      phase_q <= phase_q + 2'd1;
+    end
+  end
+
+  // CORRECTION EVENTS
+  // No pixel is corrected from the map or by detection yet, so neither event fires.
+  assign dpc_ev = 2'b00;
+
+  // MAP COUNT
+  // The count of loaded map entries is taken at each frame start; only the
+  // bound checker reads it until the static-map pointer is added.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ANT_DPC_MAP_IDX_W:0] dpc_map_count_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // INPUT ACCEPT
+  wire in_fire;
+  wire in_sol;
+  wire in_eol;
+  wire in_word_done;
+  reg [1:0] wr_beat_q;
+  reg [ANT_DPC_ADDR_W-1:0] wr_word_q;
+  reg [ANT_DPC_BANK_W-1:0] wr_bank_q;
+  reg [ANT_DPC_AHEAD_W-1:0] wr_ahead_q;
+  reg [ANT_DPC_ADDR_W-1:0] iss_word_q;
+  wire wr_gate;
+
+  // The writer may refill the bank of line y-2 of the read side word by word,
+  // behind the read of that word, so the two sides never wait a whole line.
+  // A line shorter than the one being read can end this way, and the writer
+  // then waits one line further ahead.
+  assign wr_gate = (wr_ahead_q < ANT_DPC_WRITE_AHEAD[ANT_DPC_AHEAD_W-1:0])
+      || ((wr_ahead_q == ANT_DPC_WRITE_AHEAD[ANT_DPC_AHEAD_W-1:0]) && (wr_word_q < iss_word_q));
+  assign dpc_tri_ready = run_q && wr_gate;
+  assign in_fire = ing_tri_valid && dpc_tri_ready;
+  assign in_sol = ing_tri_sb[ANT_SB_SOL];
+  assign in_eol = ing_tri_sb[ANT_SB_EOL];
+  assign in_word_done = in_fire && ((wr_beat_q == 2'd3) || in_eol);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpc_map_count_q <= {(ANT_DPC_MAP_IDX_W + 1) {1'b0}};
+    end else if (in_fire && ing_tri_sb[ANT_SB_SOF]) begin
+      dpc_map_count_q <= csr_map_count;
+    end
+  end
+
+  // WORD ASSEMBLY
+  reg [ANT_TRIPLE_W-1:0] asm_q[0:2];
+  wire [ANT_DPC_WORD_W-1:0] asm_word;
+
+  always @(posedge clk) begin
+    if (in_fire && (wr_beat_q != 2'd3)) begin
+      asm_q[wr_beat_q] <= ing_tri_data;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_asm
+      assign asm_word[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W] = {
+        ing_tri_data[lane*ANT_IN_DATA_W+:ANT_IN_DATA_W],
+        asm_q[2][lane*ANT_IN_DATA_W+:ANT_IN_DATA_W],
+        asm_q[1][lane*ANT_IN_DATA_W+:ANT_IN_DATA_W],
+        asm_q[0][lane*ANT_IN_DATA_W+:ANT_IN_DATA_W]
+      };
+    end
+  endgenerate
+
+  // WRITER POSITION
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_beat_q <= 2'd0;
+      wr_word_q <= {ANT_DPC_ADDR_W{1'b0}};
+      wr_bank_q <= {ANT_DPC_BANK_W{1'b0}};
+    end else if (in_fire) begin
+      if (in_eol) begin
+        wr_beat_q <= 2'd0;
+        wr_word_q <= {ANT_DPC_ADDR_W{1'b0}};
+        wr_bank_q <= (wr_bank_q == ANT_DPC_LAST_BANK) ? {ANT_DPC_BANK_W{1'b0}} : wr_bank_q + 1'b1;
+      end else begin
+        wr_beat_q <= wr_beat_q + 2'd1;
+        if (wr_beat_q == 2'd3) begin
+          wr_word_q <= wr_word_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // PENDING WRITE
+  // A word waits at most three cycles for its turn, and the next word needs
+  // four beats, so one register is enough.
+  reg pend_valid_q;
+  reg pend_eol_q;
+  reg [ANT_DPC_BANK_W-1:0] pend_bank_q;
+  reg [ANT_DPC_ADDR_W-1:0] pend_addr_q;
+  reg [ANT_DPC_WORD_W-1:0] pend_word_q;
+  wire pend_fire;
+
+  assign pend_fire = pend_valid_q && (phase_q == ANT_DPC_WRITE_PHASE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+      pend_eol_q   <= 1'b0;
+    end else if (in_word_done) begin
+      pend_valid_q <= 1'b1;
+      pend_eol_q   <= in_eol;
+    end else if (pend_fire) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_word_done) begin
+      pend_bank_q <= wr_bank_q;
+      pend_addr_q <= wr_word_q;
+      pend_word_q <= asm_word;
+    end
+  end
+
+  // LINE RECORDS
+  // Kept per bank. A record is rewritten at the first beat of the line that
+  // reuses the bank, which the writer gate holds back until the read side has
+  // taken what it needs.
+  reg [ANT_SB_W-1:0] line_sb_q[0:ANT_DPC_LINES-1];
+  reg [ANT_DPC_ADDR_W-1:0] line_last_word_q[0:ANT_DPC_LINES-1];
+
+  always @(posedge clk) begin
+    if (in_fire && in_sol) begin
+      line_sb_q[wr_bank_q] <= ing_tri_sb;
+    end
+    if (in_fire && in_eol) begin
+      line_sb_q[wr_bank_q][ANT_SB_EOF] <= ing_tri_sb[ANT_SB_EOF];
+      line_sb_q[wr_bank_q][ANT_SB_FAULT] <= ing_tri_sb[ANT_SB_FAULT];
+      line_last_word_q[wr_bank_q] <= wr_word_q;
+    end
+  end
+
+  // LINE COUNTS
+  reg [ANT_DPC_AHEAD_W-1:0] done_ahead_q;
+  wire iss_fire;
+  wire iss_line_end;
+  wire line_written;
+
+  assign line_written = pend_fire && pend_eol_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ahead_q   <= {ANT_DPC_AHEAD_W{1'b0}};
+      done_ahead_q <= {ANT_DPC_AHEAD_W{1'b0}};
+    end else begin
+      wr_ahead_q <= wr_ahead_q + {{(ANT_DPC_AHEAD_W - 1) {1'b0}}, in_fire && in_eol}
+          - {{(ANT_DPC_AHEAD_W - 1) {1'b0}}, iss_line_end};
+      done_ahead_q <= done_ahead_q + {{(ANT_DPC_AHEAD_W - 1) {1'b0}}, line_written}
+          - {{(ANT_DPC_AHEAD_W - 1) {1'b0}}, iss_line_end};
+    end
+  end
+
+  // READ SIDE, LINE NEIGHBOURS
+  reg  [ANT_DPC_BANK_W-1:0] iss_bank_q;
+  wire [ANT_DPC_BANK_W-1:0] bank_next;
+  wire [ANT_DPC_BANK_W-1:0] bank_above;
+  wire [ANT_DPC_BANK_W-1:0] bank_below;
+
+  assign bank_next = (iss_bank_q == ANT_DPC_LAST_BANK) ? 3'd0 : iss_bank_q + 3'd1;
+  assign bank_below = (iss_bank_q >= ANT_DPC_LAST_BANK - 3'd1) ? iss_bank_q - 3'd4 : iss_bank_q + 3'd2;
+  assign bank_above = (iss_bank_q < 3'd2) ? iss_bank_q + 3'd4 : iss_bank_q - 3'd2;
+
+  wire [ANT_SB_W-1:0] sb_cur;
+  wire [ANT_SB_W-1:0] sb_above;
+  wire [ANT_SB_W-1:0] sb_below;
+  wire cur_last;
+  wire next_last;
+  wire line_ready;
+  wire above_exists;
+  wire below_exists;
+
+  assign sb_cur = line_sb_q[iss_bank_q];
+  assign sb_above = line_sb_q[bank_above];
+  assign sb_below = line_sb_q[bank_below];
+  assign cur_last = sb_cur[ANT_SB_EOF];
+  assign next_last = line_sb_q[bank_next][ANT_SB_EOF];
+  assign line_ready = (done_ahead_q >= 3'd3) || ((done_ahead_q >= 3'd1) && cur_last)
+      || ((done_ahead_q >= 3'd2) && next_last);
+  assign above_exists = (sb_cur[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] >= 2);
+  assign below_exists = !cur_last && !next_last;
+
+  // CONCEALMENT MODE PER LANE
+  wire [ANT_EXP_N*ANT_DPC_MODE_W-1:0] mode_line;
+
+  generate
+    for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_mode
+      wire unt_cur;
+      wire above_ok;
+      wire below_ok;
+
+      assign unt_cur = sb_cur[ANT_SB_UNT_LSB+lane];
+      assign above_ok = above_exists && !sb_above[ANT_SB_UNT_LSB+lane];
+      assign below_ok = below_exists && !sb_below[ANT_SB_UNT_LSB+lane];
+      assign mode_line[lane*ANT_DPC_MODE_W+:ANT_DPC_MODE_W] = !unt_cur ? ANT_DPC_MODE_RAW
+          : (above_ok && below_ok) ? ANT_DPC_MODE_MEAN
+          : above_ok ? ANT_DPC_MODE_ABOVE
+          : below_ok ? ANT_DPC_MODE_BELOW
+          : above_exists ? ANT_DPC_MODE_ABOVE : ANT_DPC_MODE_ZERO;
+    end
+  endgenerate
+
+  // READ SIDE, ISSUE
+  reg [ANT_EXP_N*ANT_DPC_MODE_W-1:0] iss_mode_q;
+  reg [ANT_SB_W-1:0] iss_sb_q;
+  reg [ANT_DPC_ADDR_W-1:0] iss_last_word_q;
+  reg s1_valid_q;
+  reg s1_conceal_q;
+  reg s2_valid_q;
+  reg s2_conceal_q;
+  reg [ANT_DPC_QUEUE_PTR_W:0] queue_count_q;
+  wire iss_first;
+  wire [ANT_EXP_N*ANT_DPC_MODE_W-1:0] iss_mode;
+  wire [ANT_SB_W-1:0] iss_sb;
+  wire [ANT_DPC_ADDR_W-1:0] iss_last_word;
+  wire queue_room;
+  wire wb_turn;
+
+  assign iss_first = (iss_word_q == {ANT_DPC_ADDR_W{1'b0}});
+  assign iss_mode = iss_first ? mode_line : iss_mode_q;
+  assign iss_sb = iss_first ? sb_cur : iss_sb_q;
+  assign iss_last_word = iss_first ? line_last_word_q[iss_bank_q] : iss_last_word_q;
+  assign queue_room = ({1'b0, queue_count_q} + {2'b00, s1_valid_q} + {2'b00, s2_valid_q})
+      < ANT_DPC_QUEUE_DEPTH[ANT_DPC_QUEUE_PTR_W+1:0];
+  assign wb_turn = s2_valid_q && s2_conceal_q;
+
+  // Reads take the turns the input writes and the write-backs leave free.
+  assign iss_fire = run_q && (phase_q != ANT_DPC_WRITE_PHASE) && !wb_turn && queue_room
+      && (!iss_first || line_ready);
+  assign iss_line_end = iss_fire && (iss_word_q == iss_last_word);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_bank_q <= {ANT_DPC_BANK_W{1'b0}};
+      iss_word_q <= {ANT_DPC_ADDR_W{1'b0}};
+    end else if (iss_fire) begin
+      if (iss_line_end) begin
+        iss_bank_q <= bank_next;
+        iss_word_q <= {ANT_DPC_ADDR_W{1'b0}};
+      end else begin
+        iss_word_q <= iss_word_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (iss_fire && iss_first) begin
+      iss_mode_q      <= mode_line;
+      iss_sb_q        <= sb_cur;
+      iss_last_word_q <= line_last_word_q[iss_bank_q];
+    end
+  end
+
+  // LANES
+  wire [ANT_DPC_WORD_W-1:0] word_s2;
+
+  generate
+    for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_lane
+      ant_dpc_lane u_lane (
+          .clk              (clk),
+          .dpc_wr_fire      (pend_fire),
+          .dpc_wr_bank      (pend_bank_q),
+          .dpc_wr_addr      (pend_addr_q),
+          .dpc_wr_word      (pend_word_q[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W]),
+          .dpc_rd_fire      (iss_fire),
+          .dpc_rd_mode      (iss_mode[lane*ANT_DPC_MODE_W+:ANT_DPC_MODE_W]),
+          .dpc_rd_bank_cur  (iss_bank_q),
+          .dpc_rd_bank_above(bank_above),
+          .dpc_rd_bank_below(bank_below),
+          .dpc_rd_addr      (iss_word_q),
+          .dpc_s1_valid     (s1_valid_q),
+          .dpc_s2_valid     (s2_valid_q),
+          .dpc_word_s2      (word_s2[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W])
+      );
+    end
+  endgenerate
+
+  // WORD PIPELINE
+  reg [ANT_SB_W-1:0] sb_s1;
+  reg first_s1;
+  reg last_s1;
+  reg [ANT_SB_W-1:0] sb_s2;
+  reg first_s2;
+  reg last_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q   <= 1'b0;
+      s1_conceal_q <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s2_conceal_q <= 1'b0;
+    end else begin
+      s1_valid_q   <= iss_fire;
+      s1_conceal_q <= iss_fire && (|iss_sb[ANT_SB_UNT_LSB+:ANT_EXP_N]);
+      s2_valid_q   <= s1_valid_q;
+      s2_conceal_q <= s1_conceal_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (iss_fire) begin
+      sb_s1    <= iss_sb;
+      first_s1 <= iss_first;
+      last_s1  <= (iss_word_q == iss_last_word);
+    end
+    if (s1_valid_q) begin
+      sb_s2    <= sb_s1;
+      first_s2 <= first_s1;
+      last_s2  <= last_s1;
+    end
+  end
+
+  // OUTPUT QUEUE
+  reg [ANT_DPC_WORD_W-1:0] queue_word_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg [ANT_SB_W-1:0] queue_sb_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg queue_first_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg queue_last_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg [ANT_DPC_QUEUE_PTR_W-1:0] queue_wr_q;
+  reg [ANT_DPC_QUEUE_PTR_W-1:0] queue_rd_q;
+  reg [1:0] out_beat_q;
+  wire out_fire;
+  wire queue_pop;
+
+  assign out_fire  = dpc_out_valid && mrg_tri_ready;
+  assign queue_pop = out_fire && (out_beat_q == 2'd3);
+
+  always @(posedge clk) begin
+    if (s2_valid_q) begin
+      queue_word_q[queue_wr_q]  <= word_s2;
+      queue_sb_q[queue_wr_q]    <= sb_s2;
+      queue_first_q[queue_wr_q] <= first_s2;
+      queue_last_q[queue_wr_q]  <= last_s2;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_q    <= {ANT_DPC_QUEUE_PTR_W{1'b0}};
+      queue_rd_q    <= {ANT_DPC_QUEUE_PTR_W{1'b0}};
+      queue_count_q <= {(ANT_DPC_QUEUE_PTR_W + 1) {1'b0}};
+      out_beat_q    <= 2'd0;
+    end else begin
+      if (s2_valid_q) begin
+        queue_wr_q <= (queue_wr_q == ANT_DPC_QUEUE_LAST) ? {ANT_DPC_QUEUE_PTR_W{1'b0}}
+            : queue_wr_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_rd_q <= (queue_rd_q == ANT_DPC_QUEUE_LAST) ? {ANT_DPC_QUEUE_PTR_W{1'b0}}
+            : queue_rd_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + {{ANT_DPC_QUEUE_PTR_W{1'b0}}, s2_valid_q}
+          - {{ANT_DPC_QUEUE_PTR_W{1'b0}}, queue_pop};
+      if (out_fire) begin
+        out_beat_q <= out_beat_q + 2'd1;
+      end
+    end
+  end
+
+  // OUTPUT BEAT
+  wire [ANT_DPC_WORD_W-1:0] head_word;
+  wire [ANT_SB_W-1:0] head_sb;
+  wire out_sol;
+  wire out_eol;
+
+  assign head_word = queue_word_q[queue_rd_q];
+  assign head_sb = queue_sb_q[queue_rd_q];
+  assign out_sol = queue_first_q[queue_rd_q] && (out_beat_q == 2'd0);
+  assign out_eol = queue_last_q[queue_rd_q] && (out_beat_q == 2'd3);
+  assign dpc_out_valid = (queue_count_q != {(ANT_DPC_QUEUE_PTR_W + 1) {1'b0}});
+
+  generate
+    for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_out
+      assign dpc_out_data[lane*ANT_IN_DATA_W+:ANT_IN_DATA_W] =
+          head_word[lane*ANT_DPC_LANE_WORD_W+out_beat_q*ANT_IN_DATA_W+:ANT_IN_DATA_W];
+    end
+  endgenerate
+
+  assign dpc_out_sb[ANT_SB_SOF] = head_sb[ANT_SB_SOF] && out_sol;
+  assign dpc_out_sb[ANT_SB_SOL] = out_sol;
+  assign dpc_out_sb[ANT_SB_EOL] = out_eol;
+  assign dpc_out_sb[ANT_SB_EOF] = head_sb[ANT_SB_EOF] && out_eol;
+  assign dpc_out_sb[ANT_SB_FAULT-1:ANT_SB_PAR] = head_sb[ANT_SB_FAULT-1:ANT_SB_PAR];
+  assign dpc_out_sb[ANT_SB_FAULT] = head_sb[ANT_SB_FAULT] && out_eol;
+
+endmodule
