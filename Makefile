@@ -1,5 +1,3 @@
-# Anteater-ISP build, lint and test entry points.
-
 SHELL      := /bin/bash
 BUILD      ?= build
 TOP        := ant_top
@@ -11,7 +9,7 @@ YOSYS      ?= yosys
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test unit formal clean
+.PHONY: all lint lint-verilator lint-slang elab clean
 
 all: lint elab test
 
@@ -32,6 +30,17 @@ elab:
 
 # SIMULATION
 -include dv/sim.mk
+-include dv/unit/unit.mk
+-include formal/formal.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# CONTINUOUS INTEGRATION
+.PHONY: ci regs
+ci:
+	bash scripts/ci.sh
+
+regs:
+	python3 scripts/check_regs.py

@@ -8,6 +8,9 @@ rtl/ing/ant_ing_pool.v
 rtl/ing/ant_ing_align.v
 rtl/ing/ant_ing.v
 rtl/dpc/ant_dpc_lane.v
+rtl/dpc/ant_dpc_rank.v
+rtl/dpc/ant_dpc_map.v
+rtl/dpc/ant_dpc_pix.v
 rtl/dpc/ant_dpc.v
 rtl/mrg/ant_mrg_recip.v
 rtl/mrg/ant_mrg_noise.v

@@ -1,7 +1,7 @@
 Line concealment and delay line
 ===============================
 
-Two line-buffer units sit between the aligner and the denoiser. The defect corrector (``ant_dpc``) replaces untrusted and missing lines of each exposure with same-color neighbours before the merge. The motion estimator (``ant_me``) delays the merged stream so that the denoiser sees every line together with the same-color line two below it. In this build ``ant_dpc`` conceals lines only, and ``ant_me`` runs with zero vectors. Both keep the stream's order and geometry, and what they output does not depend on the timing of their inputs or outputs.
+Two line-buffer units sit between the aligner and the denoiser. The defect corrector (``ant_dpc``) replaces untrusted and missing lines of each exposure with same-color neighbours before the merge. The motion estimator (``ant_me``) delays the merged stream so that the denoiser sees every line together with the same-color line two below it. After concealment ``ant_dpc`` also corrects defective pixels, from a static map and by dynamic detection. In this build ``ant_me`` runs with zero vectors. Both keep the stream's order and geometry, and what they output does not depend on the timing of their inputs or outputs.
 
 Both units work on lines as the stream marks them. A line runs from a beat with SOL to the next beat with EOL, a frame from the line whose first beat has SOF to the line whose last beat has EOF. The line number y is the sideband LINE field. A line has W/4 beats with W a multiple of 16, so it fills whole words of four beats.
 
@@ -48,12 +48,88 @@ The line above is always taken after its own concealment and the line below alwa
 
 The average rounds half up and never overflows 12 bits. Lanes of disabled exposures carry zeros at the input, and concealment keeps them at zero.
 
+Defect correction in ``ant_dpc``
+--------------------------------
+
+Correction works on the concealed lines O of each exposure lane e with e < N, where N is the frame's CTRL.EXPN (0 counts as 1). Lanes of disabled exposures pass unchanged. Every line is corrected, concealed lines included, with the same rule. Output pixel Q(y, x) of lane e is
+
+- M(y, x), the corrected value below, if the pixel is in the static map and CTRL.DPCS_EN is set, or if it is hot or cold and CTRL.DPCD_EN is set,
+- O(y, x) otherwise.
+
+CTRL.DPCS_EN, CTRL.DPCD_EN, CTRL.EXPN and DPC_CTRL.THRESHOLD are those of the frame's shadow bank. Detection and M always use the concealed values O, never a value corrected in this frame, so a corrected pixel does not change the result for its neighbours.
+
+Neighbourhood
+~~~~~~~~~~~~~
+
+The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns x-2, x, x+2, without (y, x) itself. Columns outside the frame are mirrored, c < 0 becomes -c and c >= W becomes 2W-2-c. The rows a (above) and b (below) are chosen per lane, from the line number and from U(y+2), the lane's UNT bit of line y+2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - line
+     - a
+     - b
+   * - 2 <= y <= H-3, U(y+2) = 0
+     - y-2
+     - y+2
+   * - 2 <= y <= H-3, U(y+2) = 1
+     - y-2
+     - y-2
+   * - y = 1, U(3) = 0
+     - 1
+     - 3
+   * - y = 1, U(3) = 1
+     - 1
+     - 1
+   * - y = 0, U(2) = 0
+     - 2
+     - 2
+   * - y = 0, U(2) = 1
+     - 0
+     - 0
+   * - y = H-2
+     - H-4
+     - H-2
+   * - y = H-1
+     - H-3
+     - H-3
+
+Rows at the frame edges follow the same mirror as the columns (r < 0 becomes -r, r >= H becomes 2H-2-r), so at y = 1 and y = H-2 one outer row is the pixel's own row, and at x = 1 and x = W-2 one outer column is its own column. In these cases (y, x) itself is among the eight neighbours. An untrusted line y+2 is never used for line y, because its concealed value needs line y+4, which the six-line window does not yet hold when line y leaves. Such a row is replaced by the row above, as if it lay outside the frame.
+
+Rank rule
+~~~~~~~~~
+
+Let n0 <= n1 <= ... <= n7 be the eight neighbour values in ascending order (duplicates kept) and T = DPC_CTRL.THRESHOLD. With P = O(y, x):
+
+- the pixel is hot if P > n6 + T,
+- the pixel is cold if P + T < n1,
+- M(y, x) = (n3 + n4 + 1) >> 1, the mean of the two middle neighbours rounded up.
+
+The sums are exact (13 bits). Because the test uses the second highest and second lowest neighbour, a pixel stays hot or cold when one of its eight neighbours is a defect too, so two adjacent same-color defects are both caught, horizontally, vertically or diagonally. A pixel cannot be hot and cold at once.
+
+Static map
+~~~~~~~~~~
+
+The map holds up to 4096 entries (x, y), loaded through DPC_MAP_DATA while CTRL.DPCS_EN is clear in both shadow banks. One map serves every exposure. Software writes the entries in raster order (by y, then by x). Duplicates are allowed. An entry with x >= W or y >= H has no effect.
+
+Entries are applied with a pointer, and the following rule is exact also for a map that is not in raster order. Let K be the number of entries loaded (DPC_MAP_COUNT) and E(i) = (x_i, y_i) for i < K. Neither can change while a frame with DPCS_EN set is in flight, because the map port refuses writes then. Every beat covers the four pixels x = 4j to 4j+3 of line y. At the frame's first beat the pointer i is 0. For each beat of the frame, in raster order:
+
+- while i < K and (y_i, x_i >> 2) <= (y, j), compared as (line, beat) pairs: if (y_i, x_i >> 2) = (y, j), pixel x_i of this beat is in the map. Then i increments.
+
+An entry that arrives behind the pointer's position is passed over without effect. An entry beyond the frame's last beat is never reached, and nor is any entry after it. With DPCS_EN clear the map is not read.
+
+Events
+~~~~~~
+
+``dpc_ev[0]`` (EV_DPC_STATIC) pulses once for every output beat in which at least one pixel of an enabled lane is corrected because it is in the static map. ``dpc_ev[1]`` (EV_DPC_DYNAMIC) pulses once for every output beat in which at least one pixel of an enabled lane is hot or cold with CTRL.DPCD_EN set. A pixel both in the map and detected counts in both. Each pulse comes in the cycle after the beat is taken by the merge, so the counters (16-bit, saturating) count beats with a correction, not pixels.
+
 Timing of ``ant_dpc``
 ---------------------
 
 Line y leaves once raw line y+2 has been fully received, so the output lags the input by two lines. The last two lines of a frame leave as soon as the frame's last line (the one with EOF) has been received, without waiting for the next frame. Each lane keeps six lines of 12-bit pixels, one single-port bank per line with four beats per word (240 words of 192 bits). A concealed line is written back into its own bank, so it can serve as line y-2 of a later untrusted line. The unit sustains one beat per clock in both directions while W stays the same from frame to frame. When W changes between frames, either side can idle at that boundary, because the old frame's last lines and the new frame's first lines take different times to pass.
 
-In this build no pixel is corrected from the static defect map or by the dynamic detector, so both ``dpc_ev`` events stay at 0. The defect map bus is accepted and has no effect on the output.
+Corrected beats leave through a short pixel pipeline and an output FIFO, which add a fixed delay and change nothing else. The map is read four entries per access, and the pointer passes up to four entries per cycle while it runs ahead of the output by a few beats. A beat that passes more than four entries (duplicates, or entries outside the frame) costs one extra cycle per further group of four, which only a dense map can make visible at the output.
 
 Delay line in ``ant_me``
 ------------------------

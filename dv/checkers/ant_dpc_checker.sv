@@ -1,4 +1,4 @@
-// Bound assertions for ant_dpc: handshakes, output geometry and line-window ownership.
+// Bound assertions for ant_dpc: handshakes, output geometry, line-window ownership and corrections.
 module ant_dpc_checker (
     input logic         clk,
     input logic         rst_n,
@@ -23,7 +23,21 @@ module ant_dpc_checker (
     input logic [  7:0] iss_word_q,
     input logic         wb_turn,
     input logic [  2:0] queue_count_q,
-    input logic [ 12:0] dpc_map_count_q
+    input logic         in_sof,
+    input logic         walk_pend_q,
+    input logic         walk_start,
+    input logic [  3:0] credit_q,
+    input logic         out_push_q,
+    input logic         out_in_ready,
+    input logic [143:0] pix_s5,
+    input logic [143:0] corr_s5,
+    input logic         valid_s5,
+    input logic [  2:0] lanes_s5,
+    input logic         static_en_s5,
+    input logic         dynamic_en_s5,
+    input logic [  3:0] mask_s5,
+    input logic         static_s5,
+    input logic         dynamic_s5
 );
 
   // The shared include files define more names than the checker uses.
@@ -76,13 +90,40 @@ module ant_dpc_checker (
   ))
   else $error("ant_dpc: output beat changed while stalled");
 
-  a_no_event :
-  assert property (@(posedge clk) disable iff (!rst_n) dpc_ev == 2'b00)
-  else $error("ant_dpc: correction event without a corrector");
+  // EVENTS
+  a_event_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) (dpc_ev != 2'b00) |-> $past(out_fire))
+  else $error("ant_dpc: correction event without an output beat");
 
-  a_map_count :
-  assert property (@(posedge clk) disable iff (!rst_n) dpc_map_count_q <= 13'(ANT_DPC_MAP_ENTRIES))
-  else $error("ant_dpc: map count above the map size");
+  // CORRECTIONS
+  // A pixel may differ from its concealed value only in an enabled lane, and
+  // only through a correction the frame has turned on.
+  for (genvar pix = 0; pix < 12; pix++) begin : g_pix_rule
+    a_correction_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_s5 && (corr_s5[pix*12+:12] != pix_s5[pix*12+:12]) |->
+          lanes_s5[pix/4] && ((static_en_s5 && mask_s5[pix%4]) || dynamic_en_s5))
+    else $error("ant_dpc: pixel changed where no correction applies");
+  end
+
+  a_static_event_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s5 && static_s5 |-> static_en_s5 && (mask_s5 != '0))
+  else $error("ant_dpc: static correction without a map hit");
+
+  a_dynamic_event_source :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s5 && dynamic_s5 |-> dynamic_en_s5)
+  else $error("ant_dpc: dynamic correction while detection is off");
+
+  // MAP WALK AND OUTPUT FIFO
+  a_walk_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sof |-> !walk_pend_q || walk_start)
+  else $error("ant_dpc: frame start while a map walk is still pending");
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (credit_q <= 4'(ANT_DPC_OUT_DEPTH)) && (!out_push_q || out_in_ready))
+  else $error("ant_dpc: output FIFO overflow");
 
   // OUTPUT GEOMETRY
   logic                out_in_line_q;
@@ -193,28 +234,42 @@ module ant_dpc_checker (
 endmodule
 
 bind ant_dpc ant_dpc_checker u_dpc_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ing_tri_valid  (ing_tri_valid),
-    .ing_tri_data   (ing_tri_data),
-    .ing_tri_sb     (ing_tri_sb),
-    .dpc_tri_ready  (dpc_tri_ready),
-    .dpc_out_valid  (dpc_out_valid),
-    .dpc_out_data   (dpc_out_data),
-    .dpc_out_sb     (dpc_out_sb),
-    .mrg_tri_ready  (mrg_tri_ready),
-    .dpc_ev         (dpc_ev),
-    .phase_q        (phase_q),
-    .wr_ahead_q     (wr_ahead_q),
-    .done_ahead_q   (done_ahead_q),
-    .pend_fire      (pend_fire),
-    .pend_bank_q    (pend_bank_q),
-    .pend_addr_q    (pend_addr_q),
-    .iss_fire       (iss_fire),
-    .iss_bank_q     (iss_bank_q),
-    .bank_above     (bank_above),
-    .iss_word_q     (iss_word_q),
-    .wb_turn        (wb_turn),
-    .queue_count_q  (queue_count_q),
-    .dpc_map_count_q(dpc_map_count_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ing_tri_valid(ing_tri_valid),
+    .ing_tri_data (ing_tri_data),
+    .ing_tri_sb   (ing_tri_sb),
+    .dpc_tri_ready(dpc_tri_ready),
+    .dpc_out_valid(dpc_out_valid),
+    .dpc_out_data (dpc_out_data),
+    .dpc_out_sb   (dpc_out_sb),
+    .mrg_tri_ready(mrg_tri_ready),
+    .dpc_ev       (dpc_ev),
+    .phase_q      (phase_q),
+    .wr_ahead_q   (wr_ahead_q),
+    .done_ahead_q (done_ahead_q),
+    .pend_fire    (pend_fire),
+    .pend_bank_q  (pend_bank_q),
+    .pend_addr_q  (pend_addr_q),
+    .iss_fire     (iss_fire),
+    .iss_bank_q   (iss_bank_q),
+    .bank_above   (bank_above),
+    .iss_word_q   (iss_word_q),
+    .wb_turn      (wb_turn),
+    .queue_count_q(queue_count_q),
+    .in_sof       (in_sof),
+    .walk_pend_q  (walk_pend_q),
+    .walk_start   (walk_start),
+    .credit_q     (u_pix.credit_q),
+    .out_push_q   (u_pix.out_push_q),
+    .out_in_ready (u_pix.out_in_ready),
+    .pix_s5       (u_pix.pix_s5),
+    .corr_s5      (u_pix.corr_s5),
+    .valid_s5     (u_pix.valid_q[5]),
+    .lanes_s5     (u_pix.lanes_s5),
+    .static_en_s5 (u_pix.static_en_s5),
+    .dynamic_en_s5(u_pix.dynamic_en_s5),
+    .mask_s5      (u_pix.mask_s5),
+    .static_s5    (u_pix.static_s5),
+    .dynamic_s5   (u_pix.dynamic_s5)
 );

@@ -52,22 +52,42 @@ module ant_ref_checker (
   // AXI HANDSHAKE STABILITY
   ap_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
   ap_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wstrb)
-      && $stable(m_axi_wlast));
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
   ap_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) && $stable(m_axi_arlen));
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
   // B and R are driven by the subordinate; these check the environment.
   ap_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(m_axi_bresp));
+    m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      m_axi_bresp
+  ));
   ap_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(m_axi_rdata) && $stable(m_axi_rresp)
-      && $stable(m_axi_rlast));
+    m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      m_axi_rdata
+  ) && $stable(
+      m_axi_rresp
+  ) && $stable(
+      m_axi_rlast
+  ));
 
   // BURST SHAPE
   ap_aw_4k :
@@ -80,7 +100,7 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid == 4'd0);
 
   // W BEATS PER ACCEPTED AW
-  logic [7:0] aw_len_q[0:31];
+  logic [7:0] aw_len_q                               [0:31];
   logic [5:0] aw_wr_q;
   logic [5:0] aw_rd_q;
   logic [7:0] w_beat_q;
@@ -157,7 +177,9 @@ module ant_ref_checker (
   // INTERNAL HANDSHAKES AND BANK USE
   ap_dec_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_dec_valid && !me_dec_ready |=> ref_dec_valid && $stable(ref_dec_use_ref));
+    ref_dec_valid && !me_dec_ready |=> ref_dec_valid && $stable(
+      ref_dec_use_ref
+  ));
   ap_band_ports :
   assert property (@(posedge clk) disable iff (!rst_n) !(mc_rd_en && rf_rd_en));
   ap_band_fill_mc :

@@ -1,27 +1,26 @@
 [tasks]
-prove
-bmc
+count
+giveup
 
 [options]
-prove: mode prove
-prove: depth 20
-bmc: mode bmc
-bmc: depth 40
+mode prove
+depth 24
 
 [engines]
-smtbmc yices
+giveup: smtbmc --keep-going yices
+count: smtbmc yices
 
 [script]
-read_slang --extern-modules=false -I . ant_ref_queue.v ant_ref_fill.v ant_ref_fill_formal.sv --top ant_ref_fill_formal
+count: read_slang -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv
+giveup: read_slang -DREF_GIVEUP -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv
 prep -top ant_ref_fill_formal
-async2sync
-memory_map
+memory_map -formal
 opt -fast
 
 [files]
-../../rtl/include/ant_params.vh
-../../rtl/include/ant_regs.vh
-../../rtl/include/ant_ref_defs.vh
-../../rtl/ref/ant_ref_queue.v
-../../rtl/ref/ant_ref_fill.v
-ant_ref_fill_formal.sv
+rtl/include/ant_params.vh rtl/include/ant_params.vh
+rtl/include/ant_regs.vh rtl/include/ant_regs.vh
+rtl/include/ant_ref_defs.vh rtl/include/ant_ref_defs.vh
+rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_queue.v
+rtl/ref/ant_ref_fill.v rtl/ref/ant_ref_fill.v
+formal/ref/ant_ref_fill_formal.sv formal/ref/ant_ref_fill_formal.sv

@@ -1,4 +1,4 @@
-// Formal wrapper of the fill path: outstanding-read bound and ledger count.
+// Fill path of ant_ref for proofs: outstanding-read bound, ledger count and give-up ordering.
 module ant_ref_fill_formal (
     input logic         clk,
     input logic         rst_n,
@@ -18,33 +18,33 @@ module ant_ref_fill_formal (
     input logic         m_axi_rvalid
 );
 
-  logic        fill_we;
-  logic [ 5:0] fill_slot;
-  logic [ 1:0] fill_sub;
-  logic [ 6:0] fill_addr;
-  logic [11:0] fill_line;
-  logic [ 7:0] fill_word;
+  logic         fill_we;
+  logic [  5:0] fill_slot;
+  logic [  1:0] fill_sub;
+  logic [  6:0] fill_addr;
+  logic [ 11:0] fill_line;
+  logic [  7:0] fill_word;
   logic [255:0] fill_data;
-  logic        fill_use_q;
-  logic        fill_failed_q;
-  logic [ 7:0] fill_fail_row_q;
-  logic        fill_all_q;
-  logic        fill_lim_ok_q;
-  logic [ 7:0] fill_lim_row_q;
-  logic        fill_giveup_q;
-  logic        fill_abort;
-  logic        fill_ev_err;
-  logic        fill_ev_wdog;
-  logic [ 4:0] fill_rd_count;
-  logic [ 3:0] m_axi_arid;
-  logic [31:0] m_axi_araddr;
-  logic [ 7:0] m_axi_arlen;
-  logic [ 2:0] m_axi_arsize;
-  logic [ 1:0] m_axi_arburst;
-  logic [ 3:0] m_axi_arcache;
-  logic [ 2:0] m_axi_arprot;
-  logic        m_axi_arvalid;
-  logic        m_axi_rready;
+  logic         fill_use_q;
+  logic         fill_failed_q;
+  logic [  7:0] fill_fail_row_q;
+  logic         fill_all_q;
+  logic         fill_lim_ok_q;
+  logic [  7:0] fill_lim_row_q;
+  logic         fill_giveup_q;
+  logic         fill_abort;
+  logic         fill_ev_err;
+  logic         fill_ev_wdog;
+  logic [  4:0] fill_rd_count;
+  logic [  3:0] m_axi_arid;
+  logic [ 31:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_rready;
 
   ant_ref_fill u_fill (
       .clk            (clk),
@@ -93,32 +93,103 @@ module ant_ref_fill_formal (
       .m_axi_rready   (m_axi_rready)
   );
 
-  // START IN RESET
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) init_q <= 1'b0;
-
-  always_comb if (init_q) assume (!rst_n);
-
-  // SMALL FRAMES
-  always_comb assume (ctx_width >= 12'd16 && ctx_width <= 12'd48 && ctx_width[3:0] == 4'd0);
-  always_comb assume (ctx_height >= 12'd1 && ctx_height <= 12'd8);
-
   // IN-FLIGHT COUNT FROM THE HANDSHAKES
   logic [5:0] out_q;
-  wire        ar_hs = m_axi_arvalid && m_axi_arready;
-  wire        r_end = m_axi_rvalid && m_axi_rready && m_axi_rlast && (out_q != 6'd0);
+  wire ar_hs = m_axi_arvalid && m_axi_arready;
+  wire r_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_q <= 6'd0;
     else out_q <= out_q + {5'd0, ar_hs} - {5'd0, r_end};
   end
 
+  // ENVIRONMENT
+  // Reset is asserted in the first cycle and may come again at any time; it resets the
+  // subordinate too, so nothing is in flight after it.
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+  always_comb if (init_q) assume (!rst_n);
+
+  // The subordinate returns R beats only for accepted AR bursts, with RID = ARID = 0.
+  always_comb if (m_axi_rvalid) assume (out_q != 6'd0 && m_axi_rid == 4'd0);
+
+  // The frame context changes only with the fill start that takes it, as in ant_ref.
+  logic [11:0] width_q;
+  logic [11:0] height_q;
+  logic [31:0] base_q;
+  logic [15:0] pitch_q;
+  logic [15:0] wdog_q;
+
   always_ff @(posedge clk) begin
+    width_q  <= ctx_width;
+    height_q <= ctx_height;
+    base_q   <= ctx_base_rd;
+    pitch_q  <= ctx_pitch;
+    wdog_q   <= ctx_rd_wdog;
+  end
+
+  always_comb begin
+    if (!init_q && !fill_start) begin
+      assume (ctx_width == width_q && ctx_height == height_q && ctx_base_rd == base_q);
+      assume (ctx_pitch == pitch_q && ctx_rd_wdog == wdog_q);
+    end
+  end
+
+  // Small legal frames: width a multiple of 16 up to 48 pixels (one to three words a line),
+  // one to eight lines, 4 KB aligned base, pitch of 512 bytes, watchdog limits up to 7 cycles.
+  always_comb begin
+    assume (ctx_width >= 12'd16 && ctx_width <= 12'd48 && ctx_width[3:0] == 4'd0);
+    assume (ctx_height >= 12'd1 && ctx_height <= 12'd8);
+    assume (ctx_base_rd[11:0] == 12'd0 && ctx_pitch == 16'd512);
+    assume (ctx_rd_wdog <= 16'd7);
+  end
+
+  // GIVE-UP AND FAILURE TRACKING
+  // A give-up lasts from the cycle after the watchdog fires until the ledger has drained;
+  // a new AR is one that was not already offered in the cycle before.
+  // An error pulse in the cycle after a fill start belongs to the frame before.
+  logic ar_held_q;
+  logic giveup_q;
+  logic failed_q;
+  logic start_q;
+  logic giveup_d_q;
+  logic failed_d_q;
+  wire giveup = fill_ev_wdog || giveup_q;
+  wire failed = (fill_ev_err && !start_q) || failed_q;
+  wire new_ar = m_axi_arvalid && !ar_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      giveup_q  <= 1'b0;
+      failed_q  <= 1'b0;
+      start_q   <= 1'b0;
+      giveup_d_q <= 1'b0;
+      failed_d_q <= 1'b0;
+    end else begin
+      ar_held_q <= m_axi_arvalid && !m_axi_arready;
+      giveup_q  <= giveup && !(out_q == 6'd0 && !m_axi_arvalid);
+      failed_q  <= failed && !fill_start;
+      start_q   <= fill_start;
+      giveup_d_q <= giveup && m_axi_rvalid;
+      failed_d_q <= failed && !fill_start && m_axi_rvalid;
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
     if (rst_n && !init_q) begin
       assert (out_q <= 6'd16);
       assert ({1'b0, fill_rd_count} == out_q);
-      assert (!m_axi_arvalid || fill_rd_count < 5'd16);
+      if (m_axi_arvalid) assert (fill_rd_count < 5'd16);
+`ifdef REF_GIVEUP
+      if (new_ar) assert (!giveup);
+      if (fill_we) assert (!giveup_d_q);
+      if (new_ar) assert (!failed);
+      if (fill_we) assert (!failed_d_q);
+`endif
     end
   end
 

@@ -1,4 +1,4 @@
-// Per-exposure defect correction: line windows and concealment of untrusted lines.
+// Per-exposure defect correction: line windows, concealment, static map and dynamic detection.
 module ant_dpc (
     clk,
     rst_n,
@@ -32,14 +32,13 @@ module ant_dpc (
 
   // CONFIGURATION AND DEFECT MAP
   /* verilator lint_off UNUSEDSIGNAL */
-  // Shadow banks and map entries are read by the static map and the detector,
-  // which this build does not contain.
+  // Only the correction fields of the shadow banks concern this unit.
   input wire [ANT_CFG_W-1:0] csr_cfg_bank0;
   input wire [ANT_CFG_W-1:0] csr_cfg_bank1;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire csr_map_we;
   input wire [ANT_DPC_MAP_IDX_W-1:0] csr_map_idx;
   input wire [2*ANT_Y_W-1:0] csr_map_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ANT_DPC_MAP_IDX_W:0] csr_map_count;
 
   // TRIPLE STREAM IN
@@ -79,17 +78,6 @@ module ant_dpc (
     end
   end
 
-  // CORRECTION EVENTS
-  // No pixel is corrected from the map or by detection yet, so neither event fires.
-  assign dpc_ev = 2'b00;
-
-  // MAP COUNT
-  // The count of loaded map entries is taken at each frame start; only the
-  // bound checker reads it until the static-map pointer is added.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [ANT_DPC_MAP_IDX_W:0] dpc_map_count_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // INPUT ACCEPT
   wire in_fire;
   wire in_sol;
@@ -114,11 +102,59 @@ module ant_dpc (
   assign in_eol = ing_tri_sb[ANT_SB_EOL];
   assign in_word_done = in_fire && ((wr_beat_q == 2'd3) || in_eol);
 
+  // FRAME COPIES
+  // Each frame's correction fields are copied from its bank at its first
+  // beat in, one copy per parity, because the read side can still be on the
+  // previous frame.
+  reg [ANT_DPC_FC_W-1:0] frame_copy_q[0:1];
+  reg walk_pend_q;
+  reg walk_par_q;
+  wire in_sof;
+  wire in_par;
+  wire [ANT_CFG_W-1:0] in_bank;
+  wire [ANT_DPC_FC_W-1:0] in_copy;
+
+  assign in_sof = in_fire && ing_tri_sb[ANT_SB_SOF];
+  assign in_par = ing_tri_sb[ANT_SB_PAR];
+  assign in_bank = in_par ? csr_cfg_bank1 : csr_cfg_bank0;
+  assign in_copy = {
+    in_bank[ANT_CFG_DPCS_EN_LSB] ? csr_map_count : {(ANT_DPC_MAP_IDX_W + 1) {1'b0}},
+    in_bank[ANT_CFG_HEIGHT_LSB+:ANT_CFG_HEIGHT_W],
+    in_bank[ANT_CFG_WIDTH_LSB+:ANT_CFG_WIDTH_W],
+    in_bank[ANT_CFG_DPC_THR_LSB+:ANT_CFG_DPC_THR_W],
+    in_bank[ANT_CFG_EXPN_LSB+:ANT_CFG_EXPN_W],
+    in_bank[ANT_CFG_DPCD_EN_LSB],
+    in_bank[ANT_CFG_DPCS_EN_LSB]
+  };
+
+  always @(posedge clk) begin
+    if (in_sof) begin
+      frame_copy_q[in_par] <= in_copy;
+    end
+  end
+
+  // MAP WALK
+  // The walk of a frame starts at its first beat in and runs ahead of the
+  // read side, at most one frame behind the input.
+  wire walk_busy;
+  wire walk_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The walk takes only the geometry and the entry count.
+  wire [ANT_DPC_FC_W-1:0] walk_copy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign walk_start = walk_pend_q && !walk_busy;
+  assign walk_copy  = frame_copy_q[walk_par_q];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dpc_map_count_q <= {(ANT_DPC_MAP_IDX_W + 1) {1'b0}};
-    end else if (in_fire && ing_tri_sb[ANT_SB_SOF]) begin
-      dpc_map_count_q <= csr_map_count;
+      walk_pend_q <= 1'b0;
+      walk_par_q  <= 1'b0;
+    end else if (in_sof) begin
+      walk_pend_q <= 1'b1;
+      walk_par_q  <= in_par;
+    end else if (walk_start) begin
+      walk_pend_q <= 1'b0;
     end
   end
 
@@ -263,8 +299,10 @@ module ant_dpc (
   assign above_exists = (sb_cur[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] >= 2);
   assign below_exists = !cur_last && !next_last;
 
-  // CONCEALMENT MODE PER LANE
+  // CONCEALMENT MODE AND DETECTION ROWS PER LANE
   wire [ANT_EXP_N*ANT_DPC_MODE_W-1:0] mode_line;
+  wire [ ANT_EXP_N*ANT_DPC_ROW_W-1:0] top_line;
+  wire [ ANT_EXP_N*ANT_DPC_ROW_W-1:0] bottom_line;
 
   generate
     for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_mode
@@ -280,11 +318,29 @@ module ant_dpc (
           : above_ok ? ANT_DPC_MODE_ABOVE
           : below_ok ? ANT_DPC_MODE_BELOW
           : above_exists ? ANT_DPC_MODE_ABOVE : ANT_DPC_MODE_ZERO;
+
+      // Line y+2 is used only when trusted, because its concealment would
+      // need line y+4. Otherwise it is replaced by the row above.
+      wire below_row;
+      wire line_one;
+      wire [ANT_DPC_ROW_W-1:0] above_row;
+
+      assign below_row = below_exists && !sb_below[ANT_SB_UNT_LSB+lane];
+      assign line_one = (sb_cur[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 1);
+      assign above_row = above_exists ? ANT_DPC_ROW_ABOVE
+          : line_one ? ANT_DPC_ROW_CUR
+          : below_row ? ANT_DPC_ROW_BELOW : ANT_DPC_ROW_CUR;
+      assign top_line[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W] = above_row;
+      assign bottom_line[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W] = below_row ? ANT_DPC_ROW_BELOW
+          : below_exists ? (above_exists ? ANT_DPC_ROW_ABOVE : ANT_DPC_ROW_CUR)
+          : cur_last ? ANT_DPC_ROW_ABOVE : ANT_DPC_ROW_CUR;
     end
   endgenerate
 
   // READ SIDE, ISSUE
   reg [ANT_EXP_N*ANT_DPC_MODE_W-1:0] iss_mode_q;
+  reg [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_top_q;
+  reg [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_bottom_q;
   reg [ANT_SB_W-1:0] iss_sb_q;
   reg [ANT_DPC_ADDR_W-1:0] iss_last_word_q;
   reg s1_valid_q;
@@ -294,6 +350,8 @@ module ant_dpc (
   reg [ANT_DPC_QUEUE_PTR_W:0] queue_count_q;
   wire iss_first;
   wire [ANT_EXP_N*ANT_DPC_MODE_W-1:0] iss_mode;
+  wire [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_top;
+  wire [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_bottom;
   wire [ANT_SB_W-1:0] iss_sb;
   wire [ANT_DPC_ADDR_W-1:0] iss_last_word;
   wire queue_room;
@@ -301,6 +359,8 @@ module ant_dpc (
 
   assign iss_first = (iss_word_q == {ANT_DPC_ADDR_W{1'b0}});
   assign iss_mode = iss_first ? mode_line : iss_mode_q;
+  assign iss_top = iss_first ? top_line : iss_top_q;
+  assign iss_bottom = iss_first ? bottom_line : iss_bottom_q;
   assign iss_sb = iss_first ? sb_cur : iss_sb_q;
   assign iss_last_word = iss_first ? line_last_word_q[iss_bank_q] : iss_last_word_q;
   assign queue_room = ({1'b0, queue_count_q} + {2'b00, s1_valid_q} + {2'b00, s2_valid_q})
@@ -329,6 +389,8 @@ module ant_dpc (
   always @(posedge clk) begin
     if (iss_fire && iss_first) begin
       iss_mode_q      <= mode_line;
+      iss_top_q       <= top_line;
+      iss_bottom_q    <= bottom_line;
       iss_sb_q        <= sb_cur;
       iss_last_word_q <= line_last_word_q[iss_bank_q];
     end
@@ -336,6 +398,8 @@ module ant_dpc (
 
   // LANES
   wire [ANT_DPC_WORD_W-1:0] word_s2;
+  wire [ANT_DPC_WORD_W-1:0] top_s2;
+  wire [ANT_DPC_WORD_W-1:0] bottom_s2;
 
   generate
     for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_lane
@@ -347,13 +411,17 @@ module ant_dpc (
           .dpc_wr_word      (pend_word_q[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W]),
           .dpc_rd_fire      (iss_fire),
           .dpc_rd_mode      (iss_mode[lane*ANT_DPC_MODE_W+:ANT_DPC_MODE_W]),
+          .dpc_rd_top_sel   (iss_top[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W]),
+          .dpc_rd_bottom_sel(iss_bottom[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W]),
           .dpc_rd_bank_cur  (iss_bank_q),
           .dpc_rd_bank_above(bank_above),
           .dpc_rd_bank_below(bank_below),
           .dpc_rd_addr      (iss_word_q),
           .dpc_s1_valid     (s1_valid_q),
           .dpc_s2_valid     (s2_valid_q),
-          .dpc_word_s2      (word_s2[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W])
+          .dpc_word_s2      (word_s2[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W]),
+          .dpc_top_s2       (top_s2[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W]),
+          .dpc_bottom_s2    (bottom_s2[lane*ANT_DPC_LANE_WORD_W+:ANT_DPC_LANE_WORD_W])
       );
     end
   endgenerate
@@ -393,26 +461,33 @@ module ant_dpc (
     end
   end
 
-  // OUTPUT QUEUE
+  // WORD QUEUE
   reg [ANT_DPC_WORD_W-1:0] queue_word_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg [ANT_DPC_WORD_W-1:0] queue_top_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg [ANT_DPC_WORD_W-1:0] queue_bottom_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg [ANT_SB_W-1:0] queue_sb_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg queue_first_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg queue_last_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg [ANT_DPC_QUEUE_PTR_W-1:0] queue_wr_q;
   reg [ANT_DPC_QUEUE_PTR_W-1:0] queue_rd_q;
   reg [1:0] out_beat_q;
-  wire out_fire;
+  wire src_valid;
+  wire src_ready;
+  wire src_fire;
   wire queue_pop;
 
-  assign out_fire  = dpc_out_valid && mrg_tri_ready;
-  assign queue_pop = out_fire && (out_beat_q == 2'd3);
+  assign src_valid = (queue_count_q != {(ANT_DPC_QUEUE_PTR_W + 1) {1'b0}});
+  assign src_fire  = src_valid && src_ready;
+  assign queue_pop = src_fire && (out_beat_q == 2'd3);
 
   always @(posedge clk) begin
     if (s2_valid_q) begin
-      queue_word_q[queue_wr_q]  <= word_s2;
-      queue_sb_q[queue_wr_q]    <= sb_s2;
-      queue_first_q[queue_wr_q] <= first_s2;
-      queue_last_q[queue_wr_q]  <= last_s2;
+      queue_word_q[queue_wr_q]   <= word_s2;
+      queue_top_q[queue_wr_q]    <= top_s2;
+      queue_bottom_q[queue_wr_q] <= bottom_s2;
+      queue_sb_q[queue_wr_q]     <= sb_s2;
+      queue_first_q[queue_wr_q]  <= first_s2;
+      queue_last_q[queue_wr_q]   <= last_s2;
     end
   end
 
@@ -433,36 +508,90 @@ module ant_dpc (
       end
       queue_count_q <= queue_count_q + {{ANT_DPC_QUEUE_PTR_W{1'b0}}, s2_valid_q}
           - {{ANT_DPC_QUEUE_PTR_W{1'b0}}, queue_pop};
-      if (out_fire) begin
+      if (src_fire) begin
         out_beat_q <= out_beat_q + 2'd1;
       end
     end
   end
 
-  // OUTPUT BEAT
+  // SOURCE BEAT
   wire [ANT_DPC_WORD_W-1:0] head_word;
+  wire [ANT_DPC_WORD_W-1:0] head_top;
+  wire [ANT_DPC_WORD_W-1:0] head_bottom;
   wire [ANT_SB_W-1:0] head_sb;
-  wire out_sol;
-  wire out_eol;
+  wire [ANT_TRIPLE_W-1:0] src_top;
+  wire [ANT_TRIPLE_W-1:0] src_mid;
+  wire [ANT_TRIPLE_W-1:0] src_bottom;
+  wire [ANT_SB_W-1:0] src_sb;
+  wire src_sol;
+  wire src_eol;
 
   assign head_word = queue_word_q[queue_rd_q];
+  assign head_top = queue_top_q[queue_rd_q];
+  assign head_bottom = queue_bottom_q[queue_rd_q];
   assign head_sb = queue_sb_q[queue_rd_q];
-  assign out_sol = queue_first_q[queue_rd_q] && (out_beat_q == 2'd0);
-  assign out_eol = queue_last_q[queue_rd_q] && (out_beat_q == 2'd3);
-  assign dpc_out_valid = (queue_count_q != {(ANT_DPC_QUEUE_PTR_W + 1) {1'b0}});
+  assign src_sol = queue_first_q[queue_rd_q] && (out_beat_q == 2'd0);
+  assign src_eol = queue_last_q[queue_rd_q] && (out_beat_q == 2'd3);
 
   generate
-    for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_out
-      assign dpc_out_data[lane*ANT_IN_DATA_W+:ANT_IN_DATA_W] =
+    for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_src
+      assign src_mid[lane*ANT_IN_DATA_W+:ANT_IN_DATA_W] =
           head_word[lane*ANT_DPC_LANE_WORD_W+out_beat_q*ANT_IN_DATA_W+:ANT_IN_DATA_W];
+      assign src_top[lane*ANT_IN_DATA_W+:ANT_IN_DATA_W] =
+          head_top[lane*ANT_DPC_LANE_WORD_W+out_beat_q*ANT_IN_DATA_W+:ANT_IN_DATA_W];
+      assign src_bottom[lane*ANT_IN_DATA_W+:ANT_IN_DATA_W] =
+          head_bottom[lane*ANT_DPC_LANE_WORD_W+out_beat_q*ANT_IN_DATA_W+:ANT_IN_DATA_W];
     end
   endgenerate
 
-  assign dpc_out_sb[ANT_SB_SOF] = head_sb[ANT_SB_SOF] && out_sol;
-  assign dpc_out_sb[ANT_SB_SOL] = out_sol;
-  assign dpc_out_sb[ANT_SB_EOL] = out_eol;
-  assign dpc_out_sb[ANT_SB_EOF] = head_sb[ANT_SB_EOF] && out_eol;
-  assign dpc_out_sb[ANT_SB_FAULT-1:ANT_SB_PAR] = head_sb[ANT_SB_FAULT-1:ANT_SB_PAR];
-  assign dpc_out_sb[ANT_SB_FAULT] = head_sb[ANT_SB_FAULT] && out_eol;
+  assign src_sb[ANT_SB_SOF] = head_sb[ANT_SB_SOF] && src_sol;
+  assign src_sb[ANT_SB_SOL] = src_sol;
+  assign src_sb[ANT_SB_EOL] = src_eol;
+  assign src_sb[ANT_SB_EOF] = head_sb[ANT_SB_EOF] && src_eol;
+  assign src_sb[ANT_SB_FAULT-1:ANT_SB_PAR] = head_sb[ANT_SB_FAULT-1:ANT_SB_PAR];
+  assign src_sb[ANT_SB_FAULT] = head_sb[ANT_SB_FAULT] && src_eol;
+
+  // STATIC MAP
+  wire mask_valid;
+  wire [ANT_LANES-1:0] mask_data;
+  wire mask_ready;
+
+  ant_dpc_map u_map (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_map_we     (csr_map_we),
+      .csr_map_idx    (csr_map_idx),
+      .csr_map_data   (csr_map_data),
+      .dpc_walk_start (walk_start),
+      .dpc_walk_width (walk_copy[ANT_DPC_FC_WIDTH_LSB+:ANT_CFG_WIDTH_W]),
+      .dpc_walk_height(walk_copy[ANT_DPC_FC_HEIGHT_LSB+:ANT_CFG_HEIGHT_W]),
+      .dpc_walk_count (walk_copy[ANT_DPC_FC_COUNT_LSB+:ANT_DPC_MAP_IDX_W+1]),
+      .dpc_walk_busy  (walk_busy),
+      .dpc_mask_valid (mask_valid),
+      .dpc_mask_data  (mask_data),
+      .dpc_mask_ready (mask_ready)
+  );
+
+  // CORRECTION AND OUTPUT
+  ant_dpc_pix u_pix (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dpc_fc0       (frame_copy_q[0]),
+      .dpc_fc1       (frame_copy_q[1]),
+      .dpc_src_valid (src_valid),
+      .dpc_src_top   (src_top),
+      .dpc_src_mid   (src_mid),
+      .dpc_src_bottom(src_bottom),
+      .dpc_src_sb    (src_sb),
+      .dpc_src_ready (src_ready),
+      .dpc_mask_valid(mask_valid),
+      .dpc_mask_data (mask_data),
+      .dpc_mask_ready(mask_ready),
+      .dpc_out_valid (dpc_out_valid),
+      .dpc_out_data  (dpc_out_data),
+      .dpc_out_sb    (dpc_out_sb),
+      .mrg_tri_ready (mrg_tri_ready),
+      .dpc_ev        (dpc_ev)
+  );
 
 endmodule

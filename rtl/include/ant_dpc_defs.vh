@@ -27,3 +27,38 @@ localparam [2:0] ANT_DPC_MODE_MEAN = 3'd1;  // rounded mean of y-2 and y+2
 localparam [2:0] ANT_DPC_MODE_ABOVE = 3'd2;  // copy of concealed y-2
 localparam [2:0] ANT_DPC_MODE_BELOW = 3'd3;  // copy of raw y+2
 localparam [2:0] ANT_DPC_MODE_ZERO = 3'd4;  // no neighbour in the frame
+
+// DETECTION ROW SOURCES, PER LANE AND LINE
+localparam integer ANT_DPC_ROW_W = 2;
+localparam [1:0] ANT_DPC_ROW_ABOVE = 2'd0;  // concealed line y-2 from its bank
+localparam [1:0] ANT_DPC_ROW_CUR = 2'd1;  // concealed line y itself
+localparam [1:0] ANT_DPC_ROW_BELOW = 2'd2;  // trusted line y+2 from its bank
+
+// PIXEL PIPELINE
+localparam integer ANT_DPC_WIN_PIX = ANT_LANES + 4;  // columns x-2 to x+5 of a beat
+localparam integer ANT_DPC_ROW_BITS = ANT_DPC_WIN_PIX * ANT_PIX_W;
+localparam integer ANT_DPC_NB = 8;  // neighbours of a pixel
+localparam integer ANT_DPC_SUM_W = ANT_PIX_W + 1;
+localparam integer ANT_DPC_PIPE = 7;  // beats in flight from the window to the output FIFO
+localparam integer ANT_DPC_OUT_DEPTH = 10;
+localparam integer ANT_DPC_OUT_CNT_W = 4;
+localparam integer ANT_DPC_OUT_W = ANT_TRIPLE_W + ANT_SB_W + 2;
+
+// STATIC MAP
+localparam integer ANT_DPC_MAP_RAMS = 4;  // entries per map word
+localparam integer ANT_DPC_MAP_DEPTH = ANT_DPC_MAP_ENTRIES / ANT_DPC_MAP_RAMS;
+localparam integer ANT_DPC_MAP_ADDR_W = 10;
+localparam integer ANT_DPC_MAP_ENTRY_W = 2 * ANT_Y_W;
+localparam integer ANT_DPC_MAP_POS_W = ANT_Y_W + ANT_BEAT_W;  // line and beat of an entry
+localparam integer ANT_DPC_MASK_DEPTH = 4;
+localparam integer ANT_DPC_MASK_CNT_W = 3;
+
+// FRAME COPY PER PARITY
+localparam integer ANT_DPC_FC_DPCS = 0;
+localparam integer ANT_DPC_FC_DPCD = 1;
+localparam integer ANT_DPC_FC_EXPN_LSB = 2;
+localparam integer ANT_DPC_FC_THR_LSB = ANT_DPC_FC_EXPN_LSB + ANT_CFG_EXPN_W;
+localparam integer ANT_DPC_FC_WIDTH_LSB = ANT_DPC_FC_THR_LSB + ANT_CFG_DPC_THR_W;
+localparam integer ANT_DPC_FC_HEIGHT_LSB = ANT_DPC_FC_WIDTH_LSB + ANT_CFG_WIDTH_W;
+localparam integer ANT_DPC_FC_COUNT_LSB = ANT_DPC_FC_HEIGHT_LSB + ANT_CFG_HEIGHT_W;
+localparam integer ANT_DPC_FC_W = ANT_DPC_FC_COUNT_LSB + ANT_DPC_MAP_IDX_W + 1;

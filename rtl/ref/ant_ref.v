@@ -168,11 +168,11 @@ module ant_ref (
   // Only the fields this unit uses are kept, one copy per parity.
   localparam integer CopyW = RecW + 1 + ANT_AXI_ADDR_W + 2 * ANT_CFG_WDOG_W + ANT_CFG_DEADLINE_W;
 
-  reg                 ref_fs_q;
-  reg                 ref_fs_par_q;
-  reg     [CopyW-1:0] ref_copy_q[0:1];
-  wire    [ANT_CFG_W-1:0] ref_bank = ref_fs_par_q ? csr_cfg_bank1 : csr_cfg_bank0;
-  wire    [CopyW-1:0] ref_bank_fields = {
+  reg ref_fs_q;
+  reg ref_fs_par_q;
+  reg [CopyW-1:0] ref_copy_q[0:1];
+  wire [ANT_CFG_W-1:0] ref_bank = ref_fs_par_q ? csr_cfg_bank1 : csr_cfg_bank0;
+  wire [CopyW-1:0] ref_bank_fields = {
     ref_bank[ANT_CFG_DEADLINE_LSB+:ANT_CFG_DEADLINE_W],
     ref_bank[ANT_CFG_WR_WDOG_LSB+:ANT_CFG_WDOG_W],
     ref_bank[ANT_CFG_RD_WDOG_LSB+:ANT_CFG_WDOG_W],
@@ -205,17 +205,17 @@ module ant_ref (
   end
 
   // DECISION
-  reg  [1:0] ref_open_q;  // frames opened and not yet decided
-  reg        ref_dec_par_q;
-  reg        ref_prev_done_q;
-  reg        ref_sof_allow_q;
-  reg        ref_fill_start_q;
-  reg  [1:0] ref_valid_q;
-  reg  [RecW-1:0] ref_rec_q[0:1];
-  wire       ref_rd_giveup;
-  wire       ref_wr_sof_take;
-  wire       ref_wr_done;
-  wire       ref_wr_clean;
+  reg [1:0] ref_open_q;  // frames opened and not yet decided
+  reg ref_dec_par_q;
+  reg ref_prev_done_q;
+  reg ref_sof_allow_q;
+  reg ref_fill_start_q;
+  reg [1:0] ref_valid_q;
+  reg [RecW-1:0] ref_rec_q[0:1];
+  wire ref_rd_giveup;
+  wire ref_wr_sof_take;
+  wire ref_wr_done;
+  wire ref_wr_clean;
 
   wire [CopyW-1:0] ref_copy = ref_copy_q[ref_dec_par_q];
   wire [ANT_X_W-1:0] ref_copy_width = ref_copy[0+:ANT_X_W];
@@ -230,7 +230,9 @@ module ant_ref (
   wire [ANT_CFG_DEADLINE_W-1:0] ref_copy_deadline = ref_copy[CopyW-ANT_CFG_DEADLINE_W+:ANT_CFG_DEADLINE_W];
   wire [ANT_AXI_ADDR_W-1:0] ref_copy_base_rd = ref_dec_par_q ? ref_copy_base_a : ref_copy_base_b;
   wire [ANT_AXI_ADDR_W-1:0] ref_copy_base_wr = ref_dec_par_q ? ref_copy_base_b : ref_copy_base_a;
-  wire [RecW-1:0] ref_want = {ref_copy_frac, ref_copy_pitch, ref_copy_base_rd, ref_copy_height, ref_copy_width};
+  wire [RecW-1:0] ref_want = {
+    ref_copy_frac, ref_copy_pitch, ref_copy_base_rd, ref_copy_height, ref_copy_width
+  };
   wire ref_dec_go = (ref_open_q != 2'd0) && ref_prev_done_q && !ref_dec_valid;
   wire ref_use = ref_valid_q[!ref_dec_par_q] && (ref_rec_q[!ref_dec_par_q] == ref_want)
       && !ref_copy_restart && !ref_rd_giveup;
@@ -383,18 +385,18 @@ module ant_ref (
   );
 
   // FILL PATH
-  wire                       fill_we;
-  wire [ANT_BAND_SLOT_W-1:0] fill_slot;
-  wire [                1:0] fill_sub;
-  wire [ REF_SUB_ADDR_W-1:0] fill_addr;
-  wire                       fill_use_q;
-  wire                       fill_failed_q;
-  wire [     REF_TROW_W-1:0] fill_fail_row_q;
-  wire                       fill_all_q;
-  wire                       fill_lim_ok_q;
-  wire [     REF_TROW_W-1:0] fill_lim_row_q;
-  wire                       fill_ev_err;
-  wire                       fill_ev_wdog;
+  wire                        fill_we;
+  wire [ ANT_BAND_SLOT_W-1:0] fill_slot;
+  wire [                 1:0] fill_sub;
+  wire [  REF_SUB_ADDR_W-1:0] fill_addr;
+  wire                        fill_use_q;
+  wire                        fill_failed_q;
+  wire [      REF_TROW_W-1:0] fill_fail_row_q;
+  wire                        fill_all_q;
+  wire                        fill_lim_ok_q;
+  wire [      REF_TROW_W-1:0] fill_lim_row_q;
+  wire                        fill_ev_err;
+  wire                        fill_ev_wdog;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only.
   wire [REF_LEDGER_CNT_W-1:0] fill_rd_count;
@@ -452,14 +454,14 @@ module ant_ref (
   // BAND AND READ PORTS
   wire                                mc_take;
   wire                                mc_rd_en;
-  wire [       ANT_BAND_SLOT_W-1:0]   mc_rd_slot;
-  wire [        REF_SUB_ADDR_W-1:0]   mc_rd_base_div3;
-  wire [                       1:0]   mc_rd_base_mod3;
+  wire [         ANT_BAND_SLOT_W-1:0] mc_rd_slot;
+  wire [          REF_SUB_ADDR_W-1:0] mc_rd_base_div3;
+  wire [                         1:0] mc_rd_base_mod3;
   wire                                rf_rd_en;
-  wire [       ANT_BAND_SLOT_W-1:0]   rf_rd_slot0;
-  wire [       ANT_BAND_SLOT_W-1:0]   rf_rd_slot1;
-  wire [        REF_SUB_ADDR_W-1:0]   rf_rd_base_div3;
-  wire [                       1:0]   rf_rd_base_mod3;
+  wire [         ANT_BAND_SLOT_W-1:0] rf_rd_slot0;
+  wire [         ANT_BAND_SLOT_W-1:0] rf_rd_slot1;
+  wire [          REF_SUB_ADDR_W-1:0] rf_rd_base_div3;
+  wire [                         1:0] rf_rd_base_mod3;
   wire [REF_SUB_N*ANT_AXI_DATA_W-1:0] band_rd_words0;
   wire [REF_SUB_N*ANT_AXI_DATA_W-1:0] band_rd_words1;
 

@@ -24,16 +24,16 @@ module ant_ref_band (
 
   input wire clk;
   input wire fill_we;
-  input wire [ ANT_BAND_SLOT_W-1:0] fill_slot;
-  input wire [ 1:0] fill_sub;
-  input wire [ REF_SUB_ADDR_W-1:0] fill_addr;
-  input wire [ ANT_AXI_DATA_W-1:0] fill_data;
+  input wire [ANT_BAND_SLOT_W-1:0] fill_slot;
+  input wire [1:0] fill_sub;
+  input wire [REF_SUB_ADDR_W-1:0] fill_addr;
+  input wire [ANT_AXI_DATA_W-1:0] fill_data;
   input wire band_rd_en0;
-  input wire [ ANT_BAND_SLOT_W-1:0] band_rd_slot0;
+  input wire [ANT_BAND_SLOT_W-1:0] band_rd_slot0;
   input wire band_rd_en1;
-  input wire [ ANT_BAND_SLOT_W-1:0] band_rd_slot1;
-  input wire [ REF_SUB_ADDR_W-1:0] band_rd_base_div3;
-  input wire [ 1:0] band_rd_base_mod3;
+  input wire [ANT_BAND_SLOT_W-1:0] band_rd_slot1;
+  input wire [REF_SUB_ADDR_W-1:0] band_rd_base_div3;
+  input wire [1:0] band_rd_base_mod3;
   output reg [REF_SUB_N*ANT_AXI_DATA_W-1:0] band_rd_words0;
   output reg [REF_SUB_N*ANT_AXI_DATA_W-1:0] band_rd_words1;
 
@@ -53,7 +53,7 @@ module ant_ref_band (
   endgenerate
 
   // SLOTS
-  wire [ANT_AXI_DATA_W-1:0] band_rdata[0:ANT_BAND_SLOTS*REF_SUB_N-1];
+  wire [ANT_AXI_DATA_W-1:0] band_rdata  [0:ANT_BAND_SLOTS*REF_SUB_N-1];
   reg  [ANT_BAND_SLOTS-1:0] band_sel0_q;
   reg  [ANT_BAND_SLOTS-1:0] band_sel1_q;
   reg  [               1:0] band_mod3_q;

@@ -58,42 +58,42 @@ module ant_ref_fill (
   input wire ref_active;
   input wire fill_start;
   input wire fill_use;
-  input wire [ ANT_X_W-1:0] ctx_width;
-  input wire [ ANT_Y_W-1:0] ctx_height;
-  input wire [ ANT_AXI_ADDR_W-1:0] ctx_base_rd;
-  input wire [ 15:0] ctx_pitch;
-  input wire [ ANT_CFG_WDOG_W-1:0] ctx_rd_wdog;
+  input wire [ANT_X_W-1:0] ctx_width;
+  input wire [ANT_Y_W-1:0] ctx_height;
+  input wire [ANT_AXI_ADDR_W-1:0] ctx_base_rd;
+  input wire [15:0] ctx_pitch;
+  input wire [ANT_CFG_WDOG_W-1:0] ctx_rd_wdog;
   input wire wr_eol_take;
   output reg fill_we;
   output reg [ANT_BAND_SLOT_W-1:0] fill_slot;
-  output reg [ 1:0] fill_sub;
-  output reg [ REF_SUB_ADDR_W-1:0] fill_addr;
-  output reg [ ANT_Y_W-1:0] fill_line;
-  output reg [ ANT_BAND_ADDR_W-1:0] fill_word;
-  output reg [ ANT_AXI_DATA_W-1:0] fill_data;
+  output reg [1:0] fill_sub;
+  output reg [REF_SUB_ADDR_W-1:0] fill_addr;
+  output reg [ANT_Y_W-1:0] fill_line;
+  output reg [ANT_BAND_ADDR_W-1:0] fill_word;
+  output reg [ANT_AXI_DATA_W-1:0] fill_data;
   output reg fill_use_q;
   output reg fill_failed_q;
-  output reg [ REF_TROW_W-1:0] fill_fail_row_q;
+  output reg [REF_TROW_W-1:0] fill_fail_row_q;
   output reg fill_all_q;
   output reg fill_lim_ok_q;
-  output reg [ REF_TROW_W-1:0] fill_lim_row_q;
+  output reg [REF_TROW_W-1:0] fill_lim_row_q;
   output reg fill_giveup_q;
   output wire fill_abort;
   output reg fill_ev_err;
   output reg fill_ev_wdog;
   output wire [REF_LEDGER_CNT_W-1:0] fill_rd_count;
-  output wire [ ANT_AXI_ID_W-1:0] m_axi_arid;
-  output wire [ ANT_AXI_ADDR_W-1:0] m_axi_araddr;
-  output wire [ ANT_AXI_LEN_W-1:0] m_axi_arlen;
-  output wire [ 2:0] m_axi_arsize;
-  output wire [ 1:0] m_axi_arburst;
-  output wire [ 3:0] m_axi_arcache;
-  output wire [ 2:0] m_axi_arprot;
+  output wire [ANT_AXI_ID_W-1:0] m_axi_arid;
+  output wire [ANT_AXI_ADDR_W-1:0] m_axi_araddr;
+  output wire [ANT_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
-  input wire [ ANT_AXI_ID_W-1:0] m_axi_rid;
-  input wire [ ANT_AXI_DATA_W-1:0] m_axi_rdata;
-  input wire [ 1:0] m_axi_rresp;
+  input wire [ANT_AXI_ID_W-1:0] m_axi_rid;
+  input wire [ANT_AXI_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
@@ -102,32 +102,32 @@ module ant_ref_fill (
   localparam integer EntryW = 1 + ANT_Y_W + ANT_BAND_SLOT_W + 2 + REF_SUB_ADDR_W + ANT_BAND_ADDR_W;
 
   // FILL WALK
-  reg                       fl_run_q;
-  reg  [       ANT_Y_W-1:0] fl_line_q;
-  reg  [ANT_BAND_ADDR_W-1:0] fl_word_q;
-  reg  [ANT_BAND_SLOT_W-1:0] fl_slot_q;
-  reg  [               1:0] fl_sub_q;
-  reg  [REF_SUB_ADDR_W-1:0] fl_subaddr_q;
-  reg  [ANT_AXI_ADDR_W-1:0] fl_line_addr_q;
-  reg  [       ANT_Y_W-1:0] fl_done_q;  // lines written back in this frame
-  reg  [         ANT_Y_W:0] fl_filled_q;
-  reg                       fl_arvalid_q;
-  reg                       fl_ar_stale_q;
-  reg  [ANT_AXI_ADDR_W-1:0] fl_araddr_q;
-  reg  [               3:0] fl_arlen_q;
-  reg  [        EntryW-1:0] fl_ar_entry_q;
+  reg fl_run_q;
+  reg [ANT_Y_W-1:0] fl_line_q;
+  reg [ANT_BAND_ADDR_W-1:0] fl_word_q;
+  reg [ANT_BAND_SLOT_W-1:0] fl_slot_q;
+  reg [1:0] fl_sub_q;
+  reg [REF_SUB_ADDR_W-1:0] fl_subaddr_q;
+  reg [ANT_AXI_ADDR_W-1:0] fl_line_addr_q;
+  reg [ANT_Y_W-1:0] fl_done_q;  // lines written back in this frame
+  reg [ANT_Y_W:0] fl_filled_q;
+  reg fl_arvalid_q;
+  reg fl_ar_stale_q;
+  reg [ANT_AXI_ADDR_W-1:0] fl_araddr_q;
+  reg [3:0] fl_arlen_q;
+  reg [EntryW-1:0] fl_ar_entry_q;
   wire [REF_LEDGER_CNT_W-1:0] fl_count;
-  wire                       fl_led_in_ready;
+  wire fl_led_in_ready;
   wire [ANT_BAND_ADDR_W-1:0] fl_line_words = ctx_width[ANT_X_W-1:4];
   wire [ANT_BAND_ADDR_W-1:0] fl_words_left = fl_line_words - fl_word_q;
   wire [   REF_BURST_W-1:0] fl_burst_words = (fl_words_left > 8'd16) ? 5'd16 : fl_words_left[REF_BURST_W-1:0];
-  wire                       fl_line_end = fl_words_left == {3'd0, fl_burst_words};
+  wire fl_line_end = fl_words_left == {3'd0, fl_burst_words};
   wire                       fl_slot_free = (fl_line_q < ANT_BAND_SLOTS[ANT_Y_W-1:0])
       || ({1'b0, fl_line_q} <= {1'b0, fl_done_q} + REF_SLOT_LAG[ANT_Y_W:0]);
   wire                       fl_ar_go = fl_run_q && !fill_start && !fl_arvalid_q && !fill_giveup_q && fl_slot_free
       && (fl_count < REF_LEDGER_DEPTH[REF_LEDGER_CNT_W-1:0]) && (fl_burst_words != 5'd0);
-  wire                       fl_ar_hs = fl_arvalid_q && m_axi_arready;
-  wire [               1:0] fl_sub_next = (fl_sub_q == 2'd2) ? 2'd0 : fl_sub_q + 2'd1;
+  wire fl_ar_hs = fl_arvalid_q && m_axi_arready;
+  wire [1:0] fl_sub_next = (fl_sub_q == 2'd2) ? 2'd0 : fl_sub_q + 2'd1;
 
   // Sixteen words on from sub-bank s is sub-bank s+1, five or six addresses on.
   always @(posedge clk or negedge rst_n) begin
@@ -152,11 +152,11 @@ module ant_ref_fill (
         fl_line_addr_q <= ctx_base_rd;
       end else if (fl_ar_go) begin
         if (fl_line_end) begin
-          fl_line_q      <= fl_line_q + 1'b1;
-          fl_word_q      <= {ANT_BAND_ADDR_W{1'b0}};
+          fl_line_q <= fl_line_q + 1'b1;
+          fl_word_q <= {ANT_BAND_ADDR_W{1'b0}};
           fl_slot_q      <= (fl_slot_q == ANT_BAND_SLOTS[ANT_BAND_SLOT_W-1:0] - 6'd1) ? {ANT_BAND_SLOT_W{1'b0}} : fl_slot_q + 1'b1;
-          fl_sub_q       <= 2'd0;
-          fl_subaddr_q   <= {REF_SUB_ADDR_W{1'b0}};
+          fl_sub_q <= 2'd0;
+          fl_subaddr_q <= {REF_SUB_ADDR_W{1'b0}};
           fl_line_addr_q <= fl_line_addr_q + {16'd0, ctx_pitch};
         end else begin
           fl_word_q    <= fl_word_q + 8'd16;
@@ -185,11 +185,11 @@ module ant_ref_fill (
   assign m_axi_arvalid = fl_arvalid_q;
 
   // READ LEDGER
-  reg                rd_rready_q;
-  wire               rd_hs = m_axi_rvalid && rd_rready_q;
-  wire               rd_led_valid;
-  wire [EntryW-1:0]  rd_head;
-  wire               rd_pop = rd_hs && m_axi_rlast && rd_led_valid;
+  reg               rd_rready_q;
+  wire              rd_hs = m_axi_rvalid && rd_rready_q;
+  wire              rd_led_valid;
+  wire [EntryW-1:0] rd_head;
+  wire              rd_pop = rd_hs && m_axi_rlast && rd_led_valid;
 
   ant_ref_queue #(
       .WIDTH  (EntryW),
@@ -197,8 +197,8 @@ module ant_ref_fill (
       .ADDR_W (REF_LEDGER_CNT_W - 1),
       .COUNT_W(REF_LEDGER_CNT_W)
   ) u_ledger (
-      .clk           (clk),
-      .rst_n         (rst_n),
+      .clk            (clk),
+      .rst_n          (rst_n),
       .queue_in_valid (fl_ar_hs),
       .queue_in_ready (fl_led_in_ready),
       .queue_in_data  (fl_ar_entry_q),
@@ -216,17 +216,17 @@ module ant_ref_fill (
   reg  [REF_LEDGER_CNT_W-1:0] rd_stale_q;
   reg                         rd_first_q;
   reg  [                 1:0] rd_sub_q;
-  reg  [   REF_SUB_ADDR_W-1:0] rd_subaddr_q;
-  reg  [  ANT_BAND_ADDR_W-1:0] rd_word_q;
+  reg  [  REF_SUB_ADDR_W-1:0] rd_subaddr_q;
+  reg  [ ANT_BAND_ADDR_W-1:0] rd_word_q;
   wire                        rd_head_last = rd_head[EntryW-1];
-  wire [          ANT_Y_W-1:0] rd_head_line = rd_head[EntryW-2-:ANT_Y_W];
-  wire [  ANT_BAND_SLOT_W-1:0] rd_head_slot = rd_head[EntryW-2-ANT_Y_W-:ANT_BAND_SLOT_W];
+  wire [         ANT_Y_W-1:0] rd_head_line = rd_head[EntryW-2-:ANT_Y_W];
+  wire [ ANT_BAND_SLOT_W-1:0] rd_head_slot = rd_head[EntryW-2-ANT_Y_W-:ANT_BAND_SLOT_W];
   wire [                 1:0] rd_head_sub = rd_head[REF_SUB_ADDR_W+ANT_BAND_ADDR_W+:2];
-  wire [   REF_SUB_ADDR_W-1:0] rd_head_subaddr = rd_head[ANT_BAND_ADDR_W+:REF_SUB_ADDR_W];
-  wire [  ANT_BAND_ADDR_W-1:0] rd_head_word = rd_head[ANT_BAND_ADDR_W-1:0];
+  wire [  REF_SUB_ADDR_W-1:0] rd_head_subaddr = rd_head[ANT_BAND_ADDR_W+:REF_SUB_ADDR_W];
+  wire [ ANT_BAND_ADDR_W-1:0] rd_head_word = rd_head[ANT_BAND_ADDR_W-1:0];
   wire [                 1:0] rd_cur_sub = rd_first_q ? rd_head_sub : rd_sub_q;
-  wire [   REF_SUB_ADDR_W-1:0] rd_cur_subaddr = rd_first_q ? rd_head_subaddr : rd_subaddr_q;
-  wire [  ANT_BAND_ADDR_W-1:0] rd_cur_word = rd_first_q ? rd_head_word : rd_word_q;
+  wire [  REF_SUB_ADDR_W-1:0] rd_cur_subaddr = rd_first_q ? rd_head_subaddr : rd_subaddr_q;
+  wire [ ANT_BAND_ADDR_W-1:0] rd_cur_word = rd_first_q ? rd_head_word : rd_word_q;
   wire                        rd_is_stale = rd_stale_q != {REF_LEDGER_CNT_W{1'b0}};
   wire                        rd_live = rd_hs && rd_led_valid && !rd_is_stale;
   wire                        rd_err = rd_live && m_axi_rresp[1];
@@ -270,11 +270,11 @@ module ant_ref_fill (
   end
 
   // WATCHDOG
-  reg  [ANT_CFG_WDOG_W-1:0] rd_wdog_cnt_q;
-  wire                      rd_waiting = (fl_count != {REF_LEDGER_CNT_W{1'b0}}) && !rd_hs;
+  reg [ANT_CFG_WDOG_W-1:0] rd_wdog_cnt_q;
+  wire rd_waiting = (fl_count != {REF_LEDGER_CNT_W{1'b0}}) && !rd_hs;
   wire [ANT_CFG_WDOG_W-1:0] rd_wdog_limit = (ctx_rd_wdog == {ANT_CFG_WDOG_W{1'b0}}) ? 16'd1 : ctx_rd_wdog;
-  wire [  ANT_CFG_WDOG_W:0] rd_wdog_next = {1'b0, rd_wdog_cnt_q} + 17'd1;
-  wire                      rd_wdog_fire = rd_waiting && !fill_giveup_q && (rd_wdog_next >= {1'b0, rd_wdog_limit});
+  wire [ANT_CFG_WDOG_W:0] rd_wdog_next = {1'b0, rd_wdog_cnt_q} + 17'd1;
+  wire rd_wdog_fire = rd_waiting && !fill_giveup_q && (rd_wdog_next >= {1'b0, rd_wdog_limit});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,8 +344,8 @@ module ant_ref_fill (
           fl_done_q <= fl_done_q + 1'b1;
         end
         if (fl_fail_now) begin
-          fl_run_q        <= 1'b0;
-          fill_failed_q   <= 1'b1;
+          fl_run_q <= 1'b0;
+          fill_failed_q <= 1'b1;
           fill_fail_row_q <= (fl_filled_q < 13'd16) ? {REF_TROW_W{1'b0}} : fl_fail_base[4+:REF_TROW_W];
         end else if (fl_ar_go && fl_line_end && (fl_line_q == ctx_height - 1'b1)) begin
           fl_run_q <= 1'b0;
@@ -373,7 +373,7 @@ module ant_ref_fill (
     end else begin
       fill_all_q     <= fill_start ? !fill_use
           : (!fill_use_q || fill_failed_q || (fl_filled_q == {1'b0, ctx_height}));
-      fill_lim_ok_q  <= !fill_start && (fl_filled_q >= REF_WIN_LINES[ANT_Y_W:0]);
+      fill_lim_ok_q <= !fill_start && (fl_filled_q >= REF_WIN_LINES[ANT_Y_W:0]);
       fill_lim_row_q <= fl_lim_base[4+:REF_TROW_W];
     end
   end

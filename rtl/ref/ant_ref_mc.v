@@ -75,8 +75,12 @@ module ant_ref_mc (
   reg signed [REF_COORD_W-1:0] mc_col_s1[0:ANT_LANES-1];
   reg [5:0] mc_q50_s1;
   wire [ANT_Y_W+10:0] mc_line_x50 = tnr_mc_req_line * REF_DIV50_MUL[10:0];
-  wire signed [REF_COORD_W-1:0] mc_mvx = {{(REF_COORD_W - ANT_MV_W) {tnr_mc_req_mvx[ANT_MV_W-1]}}, tnr_mc_req_mvx};
-  wire signed [REF_COORD_W-1:0] mc_mvy = {{(REF_COORD_W - ANT_MV_W) {tnr_mc_req_mvy[ANT_MV_W-1]}}, tnr_mc_req_mvy};
+  wire signed [REF_COORD_W-1:0] mc_mvx = {
+    {(REF_COORD_W - ANT_MV_W) {tnr_mc_req_mvx[ANT_MV_W-1]}}, tnr_mc_req_mvx
+  };
+  wire signed [REF_COORD_W-1:0] mc_mvy = {
+    {(REF_COORD_W - ANT_MV_W) {tnr_mc_req_mvy[ANT_MV_W-1]}}, tnr_mc_req_mvy
+  };
   wire signed [REF_COORD_W-1:0] mc_col0 = $signed({2'b00, tnr_mc_req_beat, 2'b00}) + mc_mvx;
 
   always @(posedge clk) begin : b_stage1
@@ -175,7 +179,7 @@ module ant_ref_mc (
     mc_div3_s3 <= mc_lo_div3;
     mc_mod3_s3 <= mc_lo_mod3[1:0];
     for (lane = 0; lane < ANT_LANES; lane = lane + 1) begin
-      mc_hi_s3[lane]  <= mc_word[lane] != mc_word_lo;
+      mc_hi_s3[lane]   <= mc_word[lane] != mc_word_lo;
       mc_lane_s3[lane] <= mc_mcol_s2[lane][3:0];
     end
   end

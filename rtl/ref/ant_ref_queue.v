@@ -17,7 +17,7 @@ module ant_ref_queue #(
 );
 
   // STORAGE
-  reg  [  WIDTH-1:0] queue_mem     [0:DEPTH-1];
+  reg  [  WIDTH-1:0] queue_mem                                      [0:DEPTH-1];
   reg  [ ADDR_W-1:0] queue_wr_ptr_q;
   reg  [ ADDR_W-1:0] queue_rd_ptr_q;
   reg  [COUNT_W-1:0] queue_count_q;

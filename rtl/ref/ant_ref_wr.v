@@ -51,15 +51,15 @@ module ant_ref_wr (
   input wire clk;
   input wire rst_n;
   input wire ref_active;
-  input wire [ ANT_X_W-1:0] ctx_width;
+  input wire [ANT_X_W-1:0] ctx_width;
   input wire [ANT_AXI_ADDR_W-1:0] ctx_base_wr;
-  input wire [ 15:0] ctx_pitch;
+  input wire [15:0] ctx_pitch;
   input wire [ANT_CFG_WDOG_W-1:0] ctx_wr_wdog;
   input wire [ANT_CFG_DEADLINE_W-1:0] ctx_deadline;
   input wire wr_sof_allow;
   input wire tnr_wr_valid;
-  input wire [ ANT_MDATA_W-1:0] tnr_wr_data;
-  input wire [ ANT_SB_W-1:0] tnr_wr_sb;
+  input wire [ANT_MDATA_W-1:0] tnr_wr_data;
+  input wire [ANT_SB_W-1:0] tnr_wr_sb;
   output wire ref_wr_ready;
   output wire wr_sof_take;
   output wire wr_eol_take;
@@ -68,13 +68,13 @@ module ant_ref_wr (
   output reg wr_ev_err;
   output reg wr_ev_wdog;
   output reg wr_ev_deadline;
-  output wire [ ANT_AXI_ID_W-1:0] m_axi_awid;
+  output wire [ANT_AXI_ID_W-1:0] m_axi_awid;
   output wire [ANT_AXI_ADDR_W-1:0] m_axi_awaddr;
-  output wire [ ANT_AXI_LEN_W-1:0] m_axi_awlen;
-  output wire [ 2:0] m_axi_awsize;
-  output wire [ 1:0] m_axi_awburst;
-  output wire [ 3:0] m_axi_awcache;
-  output wire [ 2:0] m_axi_awprot;
+  output wire [ANT_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [ANT_AXI_DATA_W-1:0] m_axi_wdata;
@@ -82,23 +82,23 @@ module ant_ref_wr (
   output wire m_axi_wlast;
   output wire m_axi_wvalid;
   input wire m_axi_wready;
-  input wire [ ANT_AXI_ID_W-1:0] m_axi_bid;
-  input wire [ 1:0] m_axi_bresp;
+  input wire [ANT_AXI_ID_W-1:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
 
   // INPUT STAGE
-  reg  [                 1:0] wr_in_pos_q;
-  reg  [  REF_WBUF_CNT_W-1:0] wr_used_q;
-  reg                         wr_discard_q;
-  reg                         wr_giveup_q;
-  wire                        wr_in_sof = tnr_wr_sb[ANT_SB_SOF];
-  wire [                 1:0] wr_in_pos = tnr_wr_sb[ANT_SB_SOL] ? 2'd0 : wr_in_pos_q;
-  wire                        wr_in_drop = wr_in_sof ? wr_giveup_q : wr_discard_q;
-  wire                        wr_in_new_word = (wr_in_pos == 2'd0) && !wr_in_drop;
-  wire                        wr_in_room = !wr_in_new_word || (wr_used_q < REF_WBUF_DEPTH[REF_WBUF_CNT_W-1:0]);
-  wire                        wr_in_take;
-  wire                        wr_wdog_fire;
+  reg [1:0] wr_in_pos_q;
+  reg [REF_WBUF_CNT_W-1:0] wr_used_q;
+  reg wr_discard_q;
+  reg wr_giveup_q;
+  wire wr_in_sof = tnr_wr_sb[ANT_SB_SOF];
+  wire [1:0] wr_in_pos = tnr_wr_sb[ANT_SB_SOL] ? 2'd0 : wr_in_pos_q;
+  wire wr_in_drop = wr_in_sof ? wr_giveup_q : wr_discard_q;
+  wire wr_in_new_word = (wr_in_pos == 2'd0) && !wr_in_drop;
+  wire wr_in_room = !wr_in_new_word || (wr_used_q < REF_WBUF_DEPTH[REF_WBUF_CNT_W-1:0]);
+  wire wr_in_take;
+  wire wr_wdog_fire;
 
   assign ref_wr_ready = ref_active && wr_in_room && (!wr_in_sof || wr_sof_allow);
   assign wr_in_take   = tnr_wr_valid && ref_wr_ready;
@@ -157,13 +157,13 @@ module ant_ref_wr (
   // PACKER
   wire                       wr_pk_valid = wr_valid_sh_q[1];
   wire                       wr_pk_drop = wr_drop_sh_q[1];
-  reg  [ANT_AXI_DATA_W-1:0] wr_pk_word_q;
+  reg  [ ANT_AXI_DATA_W-1:0] wr_pk_word_q;
   reg                        wr_pk_open_q;
   reg  [REF_WBUF_ADDR_W-1:0] wr_wptr_q;
   wire                       wr_pk_full = wr_pk_valid && !wr_pk_drop && (wr_pos_s2 == 2'd3);
   wire                       wr_pk_cut = wr_pk_valid && wr_pk_drop && wr_pk_open_q;
   wire                       wr_pk_write = wr_pk_full || wr_pk_cut;
-  reg  [ANT_AXI_DATA_W-1:0] wr_pk_wdata;
+  reg  [ ANT_AXI_DATA_W-1:0] wr_pk_wdata;
 
   always @(*) begin
     wr_pk_wdata = wr_pk_word_q;
@@ -214,26 +214,26 @@ module ant_ref_wr (
   );
 
   // AW STAGE
-  reg  [REF_WBUF_CNT_W-1:0] wr_avail_q;
-  reg  [ANT_AXI_ADDR_W-1:0] wr_line_addr_q;
-  reg  [ANT_BAND_ADDR_W-1:0] wr_word_q;
-  reg                        wr_awvalid_q;
-  reg  [ANT_AXI_ADDR_W-1:0] wr_awaddr_q;
-  reg  [               3:0] wr_awlen_q;
-  reg  [REF_LEDGER_CNT_W-1:0] wr_live_q;
-  reg  [REF_LEDGER_CNT_W-1:0] wr_stale_q;
+  reg [REF_WBUF_CNT_W-1:0] wr_avail_q;
+  reg [ANT_AXI_ADDR_W-1:0] wr_line_addr_q;
+  reg [ANT_BAND_ADDR_W-1:0] wr_word_q;
+  reg wr_awvalid_q;
+  reg [ANT_AXI_ADDR_W-1:0] wr_awaddr_q;
+  reg [3:0] wr_awlen_q;
+  reg [REF_LEDGER_CNT_W-1:0] wr_live_q;
+  reg [REF_LEDGER_CNT_W-1:0] wr_stale_q;
   wire [ANT_BAND_ADDR_W-1:0] wr_line_words = ctx_width[ANT_X_W-1:4];
   wire [ANT_BAND_ADDR_W-1:0] wr_words_left = wr_line_words - wr_word_q;
   wire [   REF_BURST_W-1:0] wr_burst_words = (wr_words_left > 8'd16) ? 5'd16 : wr_words_left[REF_BURST_W-1:0];
   wire [   REF_BURST_W-1:0] wr_skip_words = (wr_avail_q > 10'd16) ? 5'd16 : wr_avail_q[REF_BURST_W-1:0];
-  wire                       wr_job_in_ready;
+  wire wr_job_in_ready;
   wire [REF_LEDGER_CNT_W:0] wr_ledger_total = {1'b0, wr_live_q} + {1'b0, wr_stale_q};
   wire                       wr_aw_go = !wr_awvalid_q && !wr_giveup_q && wr_job_in_ready
       && (wr_burst_words != 5'd0) && (wr_avail_q >= {5'd0, wr_burst_words})
       && (wr_ledger_total < REF_LEDGER_DEPTH[REF_LEDGER_CNT_W:0]);
   wire                       wr_skip_go = !wr_awvalid_q && wr_giveup_q && wr_job_in_ready
       && (wr_avail_q != {REF_WBUF_CNT_W{1'b0}});
-  wire                       wr_aw_hs = wr_awvalid_q && m_axi_awready;
+  wire wr_aw_hs = wr_awvalid_q && m_axi_awready;
   wire [   REF_BURST_W-1:0] wr_take_words = wr_aw_go ? wr_burst_words : wr_skip_go ? wr_skip_words : 5'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -278,11 +278,11 @@ module ant_ref_wr (
 
   // W JOBS
   // A job is one burst to send after its AW, or a run of words to skip after a give-up.
-  wire                      wr_job_push = wr_aw_hs || wr_skip_go;
-  wire [               4:0] wr_job_in = wr_aw_hs ? {1'b1, wr_awlen_q} : {1'b0, wr_skip_words[3:0] - 4'd1};
-  wire                      wr_job_valid;
-  wire [               4:0] wr_job_out;
-  wire                      wr_job_pop;
+  wire wr_job_push = wr_aw_hs || wr_skip_go;
+  wire [4:0] wr_job_in = wr_aw_hs ? {1'b1, wr_awlen_q} : {1'b0, wr_skip_words[3:0] - 4'd1};
+  wire wr_job_valid;
+  wire [4:0] wr_job_out;
+  wire wr_job_pop;
   wire [REF_WJOB_CNT_W-1:0] wr_job_count;
 
   ant_ref_queue #(
@@ -291,8 +291,8 @@ module ant_ref_wr (
       .ADDR_W (REF_WJOB_CNT_W - 1),
       .COUNT_W(REF_WJOB_CNT_W)
   ) u_wjob (
-      .clk           (clk),
-      .rst_n         (rst_n),
+      .clk            (clk),
+      .rst_n          (rst_n),
       .queue_in_valid (wr_job_push),
       .queue_in_ready (wr_job_in_ready),
       .queue_in_data  (wr_job_in),
@@ -303,23 +303,23 @@ module ant_ref_wr (
   );
 
   // W STAGE
-  reg                         wr_wj_active_q;
-  reg                         wr_wj_send_q;
+  reg                       wr_wj_active_q;
+  reg                       wr_wj_send_q;
   reg  [               4:0] wr_wj_left_q;
-  reg                         wr_rd_pend_q;
-  reg                         wr_rd_last_q;
-  reg                         wr_rd_zero_q;
-  wire                        wr_wout_in_ready;
+  reg                       wr_rd_pend_q;
+  reg                       wr_rd_last_q;
+  reg                       wr_rd_zero_q;
+  wire                      wr_wout_in_ready;
   wire [REF_WOUT_CNT_W-1:0] wr_wout_count;
-  wire                        wr_wout_valid;
+  wire                      wr_wout_valid;
   wire [ANT_AXI_DATA_W+1:0] wr_wout_data;
-  wire                        wr_w_hs = wr_wout_valid && m_axi_wready;
-  wire                        wr_wout_room = ({1'b0, wr_wout_count} + {3'd0, wr_rd_pend_q}) < 4'd3;
-  wire                        wr_skip_now = wr_wj_active_q && !wr_wj_send_q;
+  wire                      wr_w_hs = wr_wout_valid && m_axi_wready;
+  wire                      wr_wout_room = ({1'b0, wr_wout_count} + {3'd0, wr_rd_pend_q}) < 4'd3;
+  wire                      wr_skip_now = wr_wj_active_q && !wr_wj_send_q;
   wire [               4:0] wr_skip_n = wr_wj_left_q;
-  wire [REF_WBUF_ADDR_W:0]  wr_rptr_skip = {1'b0, wr_rptr_q} + {5'd0, wr_skip_n};
+  wire [ REF_WBUF_ADDR_W:0] wr_rptr_skip = {1'b0, wr_rptr_q} + {5'd0, wr_skip_n};
 
-  assign wr_rd_en   = wr_wj_active_q && wr_wj_send_q && wr_wout_room;
+  assign wr_rd_en = wr_wj_active_q && wr_wj_send_q && wr_wout_room;
   assign wr_job_pop = wr_job_valid && (!wr_wj_active_q || wr_skip_now
       || (wr_rd_en && wr_wj_left_q == 5'd1));
 
@@ -360,8 +360,8 @@ module ant_ref_wr (
       .ADDR_W (REF_WOUT_CNT_W - 1),
       .COUNT_W(REF_WOUT_CNT_W)
   ) u_wout (
-      .clk           (clk),
-      .rst_n         (rst_n),
+      .clk            (clk),
+      .rst_n          (rst_n),
       .queue_in_valid (wr_rd_pend_q),
       .queue_in_ready (wr_wout_in_ready),
       .queue_in_data  ({wr_rd_zero_q, wr_rd_last_q, wr_rd_data}),
@@ -371,8 +371,8 @@ module ant_ref_wr (
       .queue_count    (wr_wout_count)
   );
 
-  assign m_axi_wdata  = wr_wout_data[ANT_AXI_DATA_W-1:0];
-  assign m_axi_wlast  = wr_wout_data[ANT_AXI_DATA_W];
+  assign m_axi_wdata = wr_wout_data[ANT_AXI_DATA_W-1:0];
+  assign m_axi_wlast = wr_wout_data[ANT_AXI_DATA_W];
   assign m_axi_wstrb  = wr_wout_data[ANT_AXI_DATA_W+1] ? {ANT_AXI_STRB_W{1'b0}} : {ANT_AXI_STRB_W{1'b1}};
   assign m_axi_wvalid = wr_wout_valid;
 
@@ -391,7 +391,7 @@ module ant_ref_wr (
   // WRITE LEDGER
   // Live bursts belong to the frame being written, stale ones to an abandoned frame and
   // always sit ahead of the live ones, so two counters describe the in-order ledger.
-  reg  wr_bready_q;
+  reg wr_bready_q;
   wire wr_b_hs = m_axi_bvalid && wr_bready_q;
   wire wr_b_stale = wr_b_hs && (wr_stale_q != {REF_LEDGER_CNT_W{1'b0}});
   wire wr_b_live = wr_b_hs && !wr_b_stale && (wr_live_q != {REF_LEDGER_CNT_W{1'b0}});
@@ -420,11 +420,11 @@ module ant_ref_wr (
   assign m_axi_bready = wr_bready_q;
 
   // WATCHDOG
-  reg  [ANT_CFG_WDOG_W-1:0] wr_wdog_cnt_q;
-  wire                      wr_stalled = (wr_awvalid_q && !m_axi_awready) || (wr_wout_valid && !m_axi_wready);
-  wire                      wr_moving = wr_aw_hs || wr_w_hs;
+  reg [ANT_CFG_WDOG_W-1:0] wr_wdog_cnt_q;
+  wire wr_stalled = (wr_awvalid_q && !m_axi_awready) || (wr_wout_valid && !m_axi_wready);
+  wire wr_moving = wr_aw_hs || wr_w_hs;
   wire [ANT_CFG_WDOG_W-1:0] wr_wdog_limit = (ctx_wr_wdog == {ANT_CFG_WDOG_W{1'b0}}) ? 16'd1 : ctx_wr_wdog;
-  wire [  ANT_CFG_WDOG_W:0] wr_wdog_next = {1'b0, wr_wdog_cnt_q} + 17'd1;
+  wire [ANT_CFG_WDOG_W:0] wr_wdog_next = {1'b0, wr_wdog_cnt_q} + 17'd1;
 
   assign wr_wdog_fire = wr_stalled && !wr_moving && !wr_giveup_q && (wr_wdog_next >= {1'b0, wr_wdog_limit});
 
@@ -457,23 +457,22 @@ module ant_ref_wr (
   end
 
   // FRAME END AND DEADLINE
-  reg                           wr_fr_active_q;
-  reg                           wr_fr_eof_q;
-  reg                           wr_fr_fault_q;
-  reg                           wr_fr_err_q;
-  reg                           wr_fr_wait_q;
-  reg  [ANT_CFG_DEADLINE_W-1:0] wr_dl_cnt_q;
+  reg wr_fr_active_q;
+  reg wr_fr_eof_q;
+  reg wr_fr_fault_q;
+  reg wr_fr_err_q;
+  reg wr_fr_wait_q;
+  reg [ANT_CFG_DEADLINE_W-1:0] wr_dl_cnt_q;
   wire                          wr_flushed = (wr_used_q == {REF_WBUF_CNT_W{1'b0}})
       && (wr_avail_q == {REF_WBUF_CNT_W{1'b0}}) && !wr_awvalid_q
       && (wr_job_count == {REF_WJOB_CNT_W{1'b0}}) && !wr_wj_active_q && !wr_rd_pend_q && !wr_wout_valid
       && (wr_valid_sh_q == 2'b00);
-  wire                          wr_fr_drop = wr_discard_q || wr_wdog_fire;
-  wire                          wr_fr_end = wr_fr_active_q && wr_fr_eof_q && !wr_fr_wait_q
-      && (wr_fr_drop || wr_flushed);
-  wire [  ANT_CFG_DEADLINE_W:0] wr_dl_next = {1'b0, wr_dl_cnt_q} + 21'd1;
+  wire wr_fr_drop = wr_discard_q || wr_wdog_fire;
+  wire wr_fr_end = wr_fr_active_q && wr_fr_eof_q && !wr_fr_wait_q && (wr_fr_drop || wr_flushed);
+  wire [ANT_CFG_DEADLINE_W:0] wr_dl_next = {1'b0, wr_dl_cnt_q} + 21'd1;
   wire                          wr_dl_expire = wr_fr_wait_q && (wr_live_next != {REF_LEDGER_CNT_W{1'b0}})
       && (wr_dl_next >= {1'b0, ctx_deadline});
-  wire                          wr_fr_quiet = wr_live_next == {REF_LEDGER_CNT_W{1'b0}};
+  wire wr_fr_quiet = wr_live_next == {REF_LEDGER_CNT_W{1'b0}};
 
   assign wr_abandon = wr_wdog_fire || wr_dl_expire;
 

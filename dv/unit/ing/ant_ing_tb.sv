@@ -13,7 +13,7 @@ module ant_ing_tb;
 
   // DUT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic s_valid;
   logic [47:0] s_data;
   logic [3:0] s_user;
@@ -47,6 +47,9 @@ module ant_ing_tb;
   );
 
   always #5 clk = ~clk;
+
+  // A reset that starts low gives the simulator no edge, so it falls after time 0.
+  initial #1 rst_n = 1'b0;
 
   // CONFIGURATION
   int cfg_en = 1, cfg_n = 3, cfg_w = 32, cfg_h = 16, cfg_fto = 5000, cfg_lto = 60;
@@ -708,8 +711,8 @@ module ant_ing_tb;
         || ev_count[ANT_EV_LINE_TRUNC] == 0 || ev_count[ANT_EV_LINE_FLAG] == 0
         || ev_count[ANT_EV_LINE_DROP] == 0)
       fail("an event was never exercised");
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
     $finish;
   end
 

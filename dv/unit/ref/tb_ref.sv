@@ -16,8 +16,8 @@ module tb_ref;
   localparam logic [31:0] BaseB0 = 32'h0020_0000;
 
   // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   always #1 clk = !clk;
@@ -278,14 +278,14 @@ module tb_ref;
       aw_q.delete();
       b_q.delete();
       r_q.delete();
-      w_beat <= 0;
-      r_beat <= 0;
+      w_beat  <= 0;
+      r_beat  <= 0;
       awready <= 0;
-      wready <= 0;
+      wready  <= 0;
       arready <= 0;
-      bvalid <= 0;
-      rvalid <= 0;
-      rlast <= 0;
+      bvalid  <= 0;
+      rvalid  <= 0;
+      rlast   <= 0;
       last_r_due = 0;
       last_b_due = 0;
     end else begin
@@ -293,24 +293,26 @@ module tb_ref;
       if (awvalid && awready) begin
         burst_t bu;
         bu.addr = awaddr;
-        bu.len = int'(awlen) + 1;
-        bu.due = 0;
+        bu.len  = int'(awlen) + 1;
+        bu.due  = 0;
         bu.resp = err_resp(awaddr, wr_err_lo, wr_err_hi);
         aw_q.push_back(bu);
         if (awaddr[11:0] + bu.len * 32 > 4096) fail("AW crosses 4 KB");
-        if (awsize != 3'd5 || awburst != 2'b01 || awid != 0 || awcache != 4'b0011 || awprot != 0) fail("AW attributes");
+        if (awsize != 3'd5 || awburst != 2'b01 || awid != 0 || awcache != 4'b0011 || awprot != 0)
+          fail("AW attributes");
       end
       if (arvalid && arready) begin
         burst_t bu;
         bu.addr = araddr;
-        bu.len = int'(arlen) + 1;
-        bu.due = cycle + $urandom_range(lat_max, lat_min);
+        bu.len  = int'(arlen) + 1;
+        bu.due  = cycle + $urandom_range(lat_max, lat_min);
         if (bu.due < last_r_due) bu.due = last_r_due;
         last_r_due = bu.due;
         bu.resp = err_resp(araddr, rd_err_lo, rd_err_hi);
         r_q.push_back(bu);
         if (araddr[11:0] + bu.len * 32 > 4096) fail("AR crosses 4 KB");
-        if (arsize != 3'd5 || arburst != 2'b01 || arid != 0 || arcache != 4'b0011 || arprot != 0) fail("AR attributes");
+        if (arsize != 3'd5 || arburst != 2'b01 || arid != 0 || arcache != 4'b0011 || arprot != 0)
+          fail("AR attributes");
       end
       awready <= !hang_w && ($urandom_range(99) >= stall_pct);
       arready <= $urandom_range(99) >= stall_pct;
@@ -346,7 +348,7 @@ module tb_ref;
         void'(b_q.pop_front());
       end else if (!bvalid && !hang_b && b_q.size() > 0 && b_q[0].due <= cycle) begin
         bvalid <= 1;
-        bresp <= b_q[0].resp;
+        bresp  <= b_q[0].resp;
       end
 
       // R
@@ -358,14 +360,15 @@ module tb_ref;
         end else begin
           r_beat <= r_beat + 1;
         end
-      end else if (!rvalid && !hang_r && r_q.size() > 0 && r_q[0].due <= cycle
-                   && $urandom_range(99) >= stall_pct) begin
+      end else if (!rvalid && !hang_r && r_q.size() > 0 && r_q[0].due <= cycle && $urandom_range(
+              99
+          ) >= stall_pct) begin
         logic [26:0] idx;
         idx = 27'(r_q[0].addr >> 5) + 27'(r_beat);
         rvalid <= 1;
-        rdata <= mem.exists(idx) ? mem[idx] : {8{32'hDEAD_BEEF}};
-        rresp <= r_q[0].resp;
-        rlast <= (r_beat == r_q[0].len - 1);
+        rdata  <= mem.exists(idx) ? mem[idx] : {8{32'hDEAD_BEEF}};
+        rresp  <= r_q[0].resp;
+        rlast  <= (r_beat == r_q[0].len - 1);
       end
     end
   end
@@ -413,8 +416,7 @@ module tb_ref;
       end else begin
         mc_exp_t e;
         e = mc_q.pop_front();
-        if (cycle - e.taken != McLatency)
-          fail($sformatf("MC latency %0d", cycle - e.taken));
+        if (cycle - e.taken != McLatency) fail($sformatf("MC latency %0d", cycle - e.taken));
         if (e.check_ok && ref_mc_rsp_ok != e.ok)
           fail($sformatf("MC ok %0b expected %0b", ref_mc_rsp_ok, e.ok));
         if (ref_mc_rsp_ok && e.ok && ref_mc_rsp_data != e.data)
@@ -435,7 +437,7 @@ module tb_ref;
       int rd_buf;
       rd_buf = (frame_no % 2) ? 0 : 1;
       for (int i = 0; i < 16; i++)
-        exp_word[16*i+:16] = compand(pix[rd_buf][ref_fill_line][16*ref_fill_word+i]);
+      exp_word[16*i+:16] = compand(pix[rd_buf][ref_fill_line][16*ref_fill_word+i]);
       if (!cur_use) fail("fill beat in a frame without reference");
       else if (ref_fill_data != exp_word)
         fail($sformatf("fill data line %0d word %0d", ref_fill_line, ref_fill_word));
@@ -478,13 +480,14 @@ module tb_ref;
       spins++;
       if (spins > 200000) begin
         fail({"stuck waiting for ", what});
-        $display("wr used %0d avail %0d awvalid %0d wvalid %0d live %0d stale %0d giveup %0d discard %0d sof_allow %0d jobs %0d wj %0d/%0d",
-                 dut.u_wr.wr_used_q, dut.u_wr.wr_avail_q, awvalid, wvalid, dut.u_wr.wr_live_q,
-                 dut.u_wr.wr_stale_q, dut.u_wr.wr_giveup_q, dut.u_wr.wr_discard_q, dut.ref_sof_allow_q,
-                 dut.u_wr.wr_job_count, dut.u_wr.wr_wj_active_q, dut.u_wr.wr_wj_left_q);
+        $display(
+            "wr used %0d avail %0d awvalid %0d wvalid %0d live %0d stale %0d giveup %0d discard %0d sof_allow %0d jobs %0d wj %0d/%0d",
+            dut.u_wr.wr_used_q, dut.u_wr.wr_avail_q, awvalid, wvalid, dut.u_wr.wr_live_q,
+            dut.u_wr.wr_stale_q, dut.u_wr.wr_giveup_q, dut.u_wr.wr_discard_q, dut.ref_sof_allow_q,
+            dut.u_wr.wr_job_count, dut.u_wr.wr_wj_active_q, dut.u_wr.wr_wj_left_q);
         $display("sb %h valid %0d ready %0d dec_valid %0d open %0d prev_done %0d aw_q %0d b_q %0d",
-                 tnr_wr_sb, tnr_wr_valid, ref_wr_ready, ref_dec_valid, dut.ref_open_q, dut.ref_prev_done_q,
-                 aw_q.size(), b_q.size());
+                 tnr_wr_sb, tnr_wr_valid, ref_wr_ready, ref_dec_valid, dut.ref_open_q,
+                 dut.ref_prev_done_q, aw_q.size(), b_q.size());
         $finish;
       end
     end
@@ -495,7 +498,7 @@ module tb_ref;
   task automatic pulse_fs(int n, cfg_t c);
     cfg_bank[n%2] = pack_cfg(c);
     @(negedge clk);
-    ing_fs_valid = 1;
+    ing_fs_valid  = 1;
     ing_fs_parity = n[0];
     @(negedge clk);
     ing_fs_valid = 0;
@@ -540,7 +543,7 @@ module tb_ref;
     tnr_mc_req_mvy = mvy[5:0];
     r = mirror(y + mvy, cur_cfg.height);
     for (int k = 0; k < 4; k++)
-      e.data[20*k+:20] = decompand(compand(pix[rd_buf][r][mirror(4 * b + k + mvx, cur_cfg.width)]));
+      e.data[20*k+:20] = decompand(compand(pix[rd_buf][r][mirror(4*b+k+mvx, cur_cfg.width)]));
     row = y / 16;
     e.ok = cur_use && (cur_fail_line < 0 || row < ((cur_fail_line < 16) ? 0 : (cur_fail_line - 16) / 16));
     e.check_ok = cur_fail_known;
@@ -560,8 +563,8 @@ module tb_ref;
     me_rf_req_line1 = l1[11:0];
     me_rf_req_x = x[12:0];
     for (int i = 0; i < 48; i++) begin
-      e.d0[16*i+:16] = compand(pix[rd_buf][l0][mirror(x + i, cur_cfg.width)]);
-      e.d1[16*i+:16] = compand(pix[rd_buf][l1][mirror(x + i, cur_cfg.width)]);
+      e.d0[16*i+:16] = compand(pix[rd_buf][l0][mirror(x+i, cur_cfg.width)]);
+      e.d1[16*i+:16] = compand(pix[rd_buf][l1][mirror(x+i, cur_cfg.width)]);
     end
     wait_ready(rf_ready_w, "refine ready");
     e.taken = cycle;
@@ -601,12 +604,12 @@ module tb_ref;
     cur_cfg = c;
     take_decision(use_ref);
     cur_use = use_ref;
-    for (int y = 0; y < c.height; y++)
-      for (int x = 0; x < c.width; x++) new_pix[y][x] = rand_pix();
+    for (int y = 0; y < c.height; y++) for (int x = 0; x < c.width; x++) new_pix[y][x] = rand_pix();
     for (int y = 0; y < c.height; y++) begin
-      if (y == c.height / 2) fork
-        pulse_fs(frame_no + 1, next_c);
-      join_none
+      if (y == c.height / 2)
+        fork
+          pulse_fs(frame_no + 1, next_c);
+        join_none
       if (use_ref) begin
         mvx = 2 * $signed($urandom_range(16)) - 16;
         mvy = 2 * $signed($urandom_range(16)) - 16;
@@ -631,11 +634,11 @@ module tb_ref;
   task automatic check_dram(int par, cfg_t c);
     logic [31:0] base;
     int bad;
-    bad = 0;
+    bad  = 0;
     base = par ? c.base_b : c.base_a;
     for (int y = 0; y < c.height; y++)
       for (int w = 0; w < c.width / 16; w++) begin
-        logic [26:0] idx;
+        logic [ 26:0] idx;
         logic [255:0] exp_word;
         idx = 27'((base + 32'(y * c.pitch)) >> 5) + 27'(w);
         for (int i = 0; i < 16; i++) exp_word[16*i+:16] = compand(pix[par][y][16*w+i]);
@@ -678,9 +681,9 @@ module tb_ref;
   initial begin
     cfg_t c;
     cfg_t c2;
-    bit use_ref;
-    int ev_before[6];
-    int seed;
+    bit   use_ref;
+    int   ev_before[6];
+    int   seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     c.width = 320;
@@ -810,8 +813,8 @@ module tb_ref;
       c2.deadline = 20;
       run_frame(c, c2, 0, use_ref);
       ev_before = ev_count;
-      lat_min = 300;
-      lat_max = 400;
+      lat_min   = 300;
+      lat_max   = 400;
       run_frame(c2, c, 0, use_ref);
       lat_min = 100;
       repeat (1000) @(negedge clk);
@@ -891,11 +894,13 @@ module tb_ref;
     end
 
     repeat (3000) @(negedge clk);
-    $display("checked %0d decisions, %0d MC responses (%0d ok, %0d spatial), %0d fill beats, %0d refine responses",
-             steps, mc_checked, mc_ok_seen, mc_bad_seen, fill_checked, rf_checked);
+    $display(
+        "checked %0d decisions, %0d MC responses (%0d ok, %0d spatial), %0d fill beats, %0d refine responses",
+        steps, mc_checked, mc_ok_seen, mc_bad_seen, fill_checked, rf_checked);
     $display("events RD_ERR %0d WR_ERR %0d RD_WDOG %0d WR_WDOG %0d B_DEADLINE %0d RESTART %0d",
              ev_count[0], ev_count[1], ev_count[2], ev_count[3], ev_count[4], ev_count[5]);
-    if (mc_checked < 1000 || fill_checked < 1000 || rf_checked < 10) fail("too little traffic checked");
+    if (mc_checked < 1000 || fill_checked < 1000 || rf_checked < 10)
+      fail("too little traffic checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

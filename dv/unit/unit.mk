@@ -1,0 +1,29 @@
+# UNIT TESTBENCHES
+UNIT_DIR   ?= $(BUILD)/unit
+UNIT_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+	-Wno-lint -Wno-style -CFLAGS -O1 --output-split 20000 -j $(JOBS)
+UNIT_SEEDS_ING ?= 1 2 3 4
+UNIT_SEEDS_REF ?= 1 7
+
+UNIT_ING_BIN := $(UNIT_DIR)/ing/Vant_ing_tb
+UNIT_REF_BIN := $(UNIT_DIR)/ref/Vtb_ref
+
+$(UNIT_ING_BIN): $(wildcard rtl/ing/*.v rtl/include/*.vh dv/unit/ing/* dv/checkers/ant_ing_checker.sv)
+	@mkdir -p $(UNIT_DIR)/ing
+	verilator $(UNIT_FLAGS) --top-module ant_ing_tb -f dv/unit/ing/tb.f -Mdir $(UNIT_DIR)/ing \
+		-o Vant_ing_tb > $(UNIT_DIR)/ing/build.log 2>&1 || (tail -30 $(UNIT_DIR)/ing/build.log; exit 1)
+
+$(UNIT_REF_BIN): $(wildcard rtl/ref/*.v rtl/include/*.vh dv/unit/ref/* dv/checkers/ant_ref_checker.sv)
+	@mkdir -p $(UNIT_DIR)/ref
+	verilator $(UNIT_FLAGS) --timescale 1ns/1ps --top-module tb_ref -f dv/unit/ref/tb.f \
+		-Mdir $(UNIT_DIR)/ref -o Vtb_ref > $(UNIT_DIR)/ref/build.log 2>&1 \
+		|| (tail -30 $(UNIT_DIR)/ref/build.log; exit 1)
+
+.PHONY: unit unit-ing unit-ref
+unit: unit-ing unit-ref
+
+unit-ing: $(UNIT_ING_BIN)
+	bash dv/unit/run_unit.sh ing $(UNIT_ING_BIN) $(UNIT_DIR)/ing "$(UNIT_SEEDS_ING)"
+
+unit-ref: $(UNIT_REF_BIN)
+	bash dv/unit/run_unit.sh ref $(UNIT_REF_BIN) $(UNIT_DIR)/ref "$(UNIT_SEEDS_REF)"
