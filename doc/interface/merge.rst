@@ -1,7 +1,7 @@
 HDR merge
 =========
 
-ant_mrg turns each triple beat from ant_dpc into one beat of four 20-bit merged pixels for ant_me. Every pixel is merged on its own from the same column of the three exposures. The weight of an exposure is its saturation roll-off divided by its noise variance, both on the long-exposure scale, and the merged value is the weighted mean of the ratio-normalized exposures. All arithmetic is integer and is given below step by step, so a model can reproduce every output bit. The ghost test is not part of this build and CTRL.GHOST_EN is ignored.
+ant_mrg turns each triple beat from ant_dpc into one beat of four 20-bit merged pixels for ant_me. Every pixel is merged on its own from the same column of the three exposures. The weight of an exposure is its saturation roll-off divided by its noise variance, both on the long-exposure scale, and the merged value is the weighted mean of the ratio-normalized exposures. All arithmetic is integer and is given below step by step, so a model can reproduce every output bit. With CTRL.GHOST_EN set, a ghost test removes exposures that disagree with a reference exposure by more than their noise allows.
 
 Interface
 ---------
@@ -107,6 +107,7 @@ The derived constants are:
 - ``Q_e``, the flat roll-off level in codes, only for e < N - 1. When R_e = 0, Q_e = 4095. Otherwise ``(M, K) = norm(R_e)``, ``QS = (R_{N-1} * recip(M)) >> (16 + K)`` and ``Q_e = min(4095, QS + (QS >> 4) + 4)``. For every e >= N - 1, Q_e = 0.
 - ``FL_e = max(1, min(FLOOR, 32768))`` for e = N - 1 and 0 for the other exposures.
 - ``CF_e = min(2^20 - 1, (max(0, SAT_e - BL_e) * R_e) >> (8 - F))``, the clip floor on the output scale.
+- ``GEN`` = CTRL.GHOST_EN and ``K2`` = GHOST[15:0], k squared in Q8.8. When K2 > 0, ``(MK, KK) = norm(K2)``, which is exact.
 
 QS approximates the ratio r_e of the shortest enabled exposure to exposure e and is at most one below it, so Q_e is at least r_e + 2. The ratio to the shortest exposure is never below the ratio to the next shorter one. The reasons for both are given under accuracy below.
 
@@ -142,10 +143,24 @@ Weight ``w_e = RO_e / 32768 / VAR_e``, also a pseudo-float:
 #. ``WP_e = RO_e * recip(MV_e)``, 31 bits
 #. When WP_e > 0: ``(WN_e, KW_e) = norm(WP_e)`` and ``EW_e = KW_e - EV_e``. Then w_e is proportional to ``WN_e * 2^EW_e`` with the same factor for every exposure.
 
+Ghost test ``GH_e``, clear for every exposure when GEN = 0 (described in its own section below):
+
+#. ``GOOD_e = (e < N) and not U_e and not SATF_e``
+#. ``REF`` is the lowest e with GOOD_e set. If there is none, the lowest e < N with SATF_e clear. If there is none, N - 1.
+#. ``T_e = GEN and (e < N) and (e != REF) and not U_e and not U_REF``
+#. ``D_e = |Y_e - Y_REF|``, 28 bits, and ``GT_e = (Y_e > Y_REF)``
+#. When D_e > 0: ``(MD_e, KD_e) = norm(D_e)``, ``SQ_e = MD_e * MD_e`` (32 bits). If SQ_e[31] is set, ``ML_e = SQ_e[31:16]`` and ``t = 16``, else ``ML_e = SQ_e[30:15]`` and ``t = 15``. ``EL_e = 2 KD_e + t - 46``.
+#. Variance sum of e and REF: ``EB`` is the larger of EV_e and EV_REF and ``DE`` the difference of the two. ``MB`` is the mantissa MV of the exposure with the larger exponent (exposure e when they are equal) and ``MO`` the other one. ``VS = MB + (MO >> DE)``, 17 bits, with ``MO >> DE = 0`` for DE >= 16.
+#. If VS[16] is set, ``MSUM = VS[16:1]`` and ``ES = EB + 1``, else ``MSUM = VS[15:0]`` and ``ES = EB``.
+#. When K2 > 0: ``TP = MSUM * MK`` (32 bits). If TP[31] is set, ``MT = TP[31:16]`` and ``t = 16``, else ``MT = TP[30:15]`` and ``t = 15``. ``ER_e = ES + KK + t - 23``.
+#. ``GH_e = T_e and (D_e > 0) and (GT_e or not SATF_e) and (K2 = 0 or EL_e > ER_e or (EL_e = ER_e and ML_e > MT))``
+
+``ML_e * 2^EL_e`` is D_e^2 / 65536 and ``MT * 2^ER_e`` is K2 / 256 * (VAR_e + VAR_REF), both in code squared on the long-exposure scale with truncated mantissas, so the test is a strict compare of (Y_e - Y_REF)^2 against k^2 times the variance sum. EL_e lies in -31 to 24 and ER_e in -23 to 30.
+
 Alignment to the largest exponent, 14-bit weights:
 
-#. ``EMAX`` is the largest EW_e over the exposures with WP_e > 0.
-#. ``WA_e = WN_e >> (EMAX - EW_e + 2)`` when WP_e > 0 and EMAX - EW_e <= 13, else 0.
+#. ``EMAX`` is the largest EW_e over the exposures with WP_e > 0 and GH_e clear.
+#. ``WA_e = WN_e >> (EMAX - EW_e + 2)`` when WP_e > 0, GH_e is clear and EMAX - EW_e <= 13, else 0.
 #. ``W = WA_0 + WA_1 + WA_2``. The exposure with EMAX gives 2^13 <= WA_e < 2^14, so 2^13 <= W < 3 * 2^14.
 
 Shares and weighted mean:
@@ -158,10 +173,26 @@ Shares and weighted mean:
 
 Clip floor and output:
 
-#. ``CLIP_e = (e < N - 1) and SATF_e and not EXCL_e``
+#. ``CLIP_e = (e < N - 1) and SATF_e and not EXCL_e and not GH_e``
 #. ``OUT = max(OUT0, max over e with CLIP_e of CF_e)``
 
 OUT is the merged pixel in long-exposure codes above black level, with F fraction bits.
+
+Ghost test
+----------
+
+Each enabled exposure is compared with a reference exposure REF, the longest intact unsaturated one. When no intact exposure is unsaturated, REF is the longest unsaturated exposure, and when all are saturated it is the shortest enabled exposure. An exposure that disagrees (GH_e set) loses its weight before the alignment and its clip floor. We chose this over replacing the output, because the reference always keeps a nonzero weight, so EMAX comes from a surviving exposure and W stays at least 2^13. When every other exposure disagrees the reference's share is exactly 32768 and OUT0 is Y_REF rounded to the output scale. When only some disagree, the reference merges with the ones that agree, with their normal weights.
+
+- REF never disagrees with itself, since D_REF = 0.
+- A saturated exposure only bounds the value from below. It disagrees only when it lies above the reference by more than the noise allows, which drops a clip floor left by a bright object that has moved.
+- Untrusted exposures take no part. While an intact unsaturated exposure exists they are already excluded and REF is intact. Otherwise an untrusted exposure keeps its normal weight and floor, and an untrusted REF turns the test off for the pixel, so concealed data never overrule intact data.
+- Exposures with WP_e = 0 (excluded or saturated longer exposures) keep zero weight whatever GH_e is.
+
+Example: line y of the long exposure has a CRC error and concealment gives Y_0 = 1600 codes, while the intact medium exposure gives Y_1 = 200 codes. REF = 1, exposure 0 is excluded and has no floor, and exposure 2 is compared with exposure 1. OUT is about 200, merged from the two intact exposures.
+
+The squared difference of the 28-bit D_e is taken on its normalized 16-bit mantissa, one 16x16 multiply, instead of a split 28x28 product. Together with the other truncations this moves the threshold by less than 2.2e-4 relative, far below any useful step of k. The test runs beside the weight path and adds no pipeline stage.
+
+On a noise-free ramp the normalized values of two exposures differ by less than the larger of their ratios r (in long-exposure codes), and VAR_e is at least r_e^2 b_e. With K2 >= 0x0100 and b >= 1 in every noise entry in use, no GH_e is set on such a ramp, so the output equals the output with GEN = 0 and keeps its monotonic behavior across the knees.
 
 Untrusted and disabled exposures
 --------------------------------

@@ -1,4 +1,4 @@
-// Bound assertions for ant_mrg: handshakes, sideband order and known output.
+// Bound assertions for ant_mrg: handshakes, sideband order, known output and ghost test.
 module ant_mrg_checker (
     input logic         clk,
     input logic         rst_n,
@@ -9,7 +9,15 @@ module ant_mrg_checker (
     input logic         mrg_pix_valid,
     input logic [ 79:0] mrg_pix_data,
     input logic [ 23:0] mrg_pix_sb,
-    input logic         me_pix_ready
+    input logic         me_pix_ready,
+    // pipeline internals
+    input logic         valid_s15,
+    input logic         valid_s18,
+    input logic         ghost_en_s15,
+    input logic [  1:0] expn_s15,
+    input logic [  2:0] unt_s15,
+    input logic [ 11:0] ghost_s15,
+    input logic [ 63:0] weight_sum_s18
 );
 
   // The shared include files define more names than the checker uses.
@@ -147,17 +155,72 @@ module ant_mrg_checker (
   assert property (p_in_flight)
   else $error("ant_mrg: more beats in flight than stages");
 
+  // GHOST TEST
+  logic [2:0] enabled_s15;
+  logic [3:0] ghost_ok_s15;
+  logic [3:0] weight_ok_s18;
+
+  assign enabled_s15 = (expn_s15 == 2'd3) ? 3'b111 : (expn_s15 == 2'd2) ? 3'b011 : 3'b001;
+
+  // Every lane keeps an enabled exposure that passes the test, and its weight sum has a leading one.
+  always_comb begin
+    for (int l = 0; l < 4; l++) begin
+      ghost_ok_s15[l] = (ghost_s15[3*l+:3] & ~enabled_s15) == 3'd0 &&
+          (ghost_s15[3*l+:3] & unt_s15) == 3'd0 &&
+          (ghost_s15[3*l+:3] | ~enabled_s15) != 3'b111;
+      weight_ok_s18[l] = weight_sum_s18[16*l+:16] != 16'd0;
+    end
+  end
+
+  property p_ghost_off;
+    @(posedge clk) disable iff (!rst_n) valid_s15 && !ghost_en_s15 |-> ghost_s15 == 12'd0;
+  endproperty
+  a_ghost_off :
+  assert property (p_ghost_off)
+  else $error("ant_mrg: ghost flag with the ghost test disabled");
+
+  property p_ghost_keeps_one;
+    @(posedge clk) disable iff (!rst_n) valid_s15 |-> ghost_ok_s15 == 4'hF;
+  endproperty
+  a_ghost_keeps_one :
+  assert property (p_ghost_keeps_one)
+  else $error("ant_mrg: ghost flag on an untrusted, disabled or last exposure");
+
+  property p_weight_sum;
+    @(posedge clk) disable iff (!rst_n) valid_s18 |-> weight_ok_s18 == 4'hF;
+  endproperty
+  a_weight_sum :
+  assert property (p_weight_sum)
+  else $error("ant_mrg: zero weight sum");
+
 endmodule
 
 bind ant_mrg ant_mrg_checker u_ant_mrg_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .dpc_out_valid(dpc_out_valid),
-    .dpc_out_data (dpc_out_data),
-    .dpc_out_sb   (dpc_out_sb),
+    .dpc_out_data(dpc_out_data),
+    .dpc_out_sb(dpc_out_sb),
     .mrg_tri_ready(mrg_tri_ready),
     .mrg_pix_valid(mrg_pix_valid),
-    .mrg_pix_data (mrg_pix_data),
-    .mrg_pix_sb   (mrg_pix_sb),
-    .me_pix_ready (me_pix_ready)
+    .mrg_pix_data(mrg_pix_data),
+    .mrg_pix_sb(mrg_pix_sb),
+    .me_pix_ready(me_pix_ready),
+    .valid_s15(mrg_valid_q[15]),
+    .valid_s18(mrg_valid_q[18]),
+    .ghost_en_s15(mrg_fc_c15[ANT_MRG_FC_GEN_LSB]),
+    .expn_s15(mrg_fc_c15[ANT_MRG_FC_N_LSB+:2]),
+    .unt_s15(mrg_sb_q[15][ANT_SB_UNT_LSB+:3]),
+    .ghost_s15({
+      g_lane[3].u_lane.mrg_gh_s15,
+      g_lane[2].u_lane.mrg_gh_s15,
+      g_lane[1].u_lane.mrg_gh_s15,
+      g_lane[0].u_lane.mrg_gh_s15
+    }),
+    .weight_sum_s18({
+      g_lane[3].u_lane.mrg_w_s18,
+      g_lane[2].u_lane.mrg_w_s18,
+      g_lane[1].u_lane.mrg_w_s18,
+      g_lane[0].u_lane.mrg_w_s18
+    })
 );

@@ -31,4 +31,8 @@ localparam integer ANT_MRG_FCE_W = ANT_MRG_FC_CF_LSB + 20;
 // FRAME CONSTANTS, WHOLE FRAME
 localparam integer ANT_MRG_FC_N_LSB = 3 * ANT_MRG_FCE_W;  // enabled exposures, 1 to 3
 localparam integer ANT_MRG_FC_F_LSB = ANT_MRG_FC_N_LSB + 2;
-localparam integer ANT_MRG_FC_W = ANT_MRG_FC_F_LSB + 2;
+localparam integer ANT_MRG_FC_GEN_LSB = ANT_MRG_FC_F_LSB + 2;  // ghost test enable
+localparam integer ANT_MRG_FC_MK_LSB = ANT_MRG_FC_GEN_LSB + 1;  // k squared, mantissa
+localparam integer ANT_MRG_FC_KK_LSB = ANT_MRG_FC_MK_LSB + 16;
+localparam integer ANT_MRG_FC_K2Z_LSB = ANT_MRG_FC_KK_LSB + 4;
+localparam integer ANT_MRG_FC_W = ANT_MRG_FC_K2Z_LSB + 1;

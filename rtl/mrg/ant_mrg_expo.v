@@ -1,4 +1,4 @@
-// One exposure of one merge pixel: black level, roll-off, variance and weight.
+// One exposure of one merge pixel: black level, roll-off, variance, weight and ghost test.
 module ant_mrg_expo (
     input  wire        clk,
     input  wire        mrg_en,
@@ -16,12 +16,25 @@ module ant_mrg_expo (
     input  wire [15:0] mrg_mr_c5,
     input  wire [ 4:0] mrg_kr2_c6,
     input  wire        mrg_r2z_c6,
+    input  wire [15:0] mrg_r_c1,
+    input  wire [15:0] mrg_mk_c11,
+    input  wire [ 3:0] mrg_kk_c11,
+    input  wire        mrg_k2z_c11,
     input  wire        mrg_excl_s1,
+    input  wire        mrg_test_s1,
+    // reference exposure values, selected by the lane
+    input  wire [27:0] mrg_yref_s2,
+    input  wire [15:0] mrg_mvref_s7,
+    input  wire [ 5:0] mrg_evref_s7,
     output reg         mrg_satf_s1,
+    output reg  [27:0] mrg_y_s2,
+    output reg  [15:0] mrg_mv_s7,
+    output reg  [ 5:0] mrg_ev_s7,
     output reg  [11:0] mrg_p_s15,
     output reg  [15:0] mrg_wn_s15,
     output reg  [ 6:0] mrg_ew_s15,
-    output reg         mrg_wz_s15
+    output reg         mrg_wz_s15,
+    output reg         mrg_gh_s15
 );
 
   // The shared include files define more names than this module uses.
@@ -167,8 +180,6 @@ module ant_mrg_expo (
   wire [6:0] mrg_ev_off = mrg_ev_sum - 7'd39;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ANT_PIX_W-1:0] mrg_p_s7;
-  reg [15:0] mrg_mv_s7;
-  reg [ANT_MRG_EV_W-1:0] mrg_ev_s7;
   reg [15:0] mrg_ro_s7;
 
   always @(posedge clk) begin
@@ -268,6 +279,234 @@ module ant_mrg_expo (
       mrg_wn_s15 <= mrg_wp_shift[15:0];
       mrg_ew_s15 <= {2'd0, mrg_kw_s14} + 7'd36 - {1'b0, mrg_ev_s14};
       mrg_wz_s15 <= mrg_wz_s14;
+    end
+  end
+
+  // GHOST TEST, NORMALIZED VALUE
+  reg mrg_test_s2;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_y_s2    <= mrg_p_s1 * mrg_r_c1;
+      mrg_test_s2 <= mrg_test_s1;
+    end
+  end
+
+  // GHOST TEST, DIFFERENCE TO THE REFERENCE
+  // A saturated exposure only bounds the value from below, so it is tested only when above.
+  wire mrg_above = (mrg_y_s2 > mrg_yref_s2);
+  reg [27:0] mrg_d_s3;
+  reg mrg_test_s3;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_d_s3    <= mrg_above ? mrg_y_s2 - mrg_yref_s2 : mrg_yref_s2 - mrg_y_s2;
+      mrg_test_s3 <= mrg_test_s2 && (mrg_above || !mrg_satf_s2);
+    end
+  end
+
+  // GHOST TEST, DIFFERENCE LEADING ONE
+  reg [4:0] mrg_kd;
+  integer g;
+
+  always @(*) begin
+    mrg_kd = 5'd0;
+    for (g = 0; g < 28; g = g + 1) begin
+      if (mrg_d_s3[g]) begin
+        mrg_kd = g[4:0];
+      end
+    end
+  end
+
+  reg [27:0] mrg_d_s4;
+  reg [ 4:0] mrg_kd_s4;
+  reg        mrg_test_s4;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_d_s4    <= mrg_d_s3;
+      mrg_kd_s4   <= mrg_kd;
+      mrg_test_s4 <= mrg_test_s3 && (mrg_d_s3 != 28'd0);
+    end
+  end
+
+  // GHOST TEST, DIFFERENCE MANTISSA
+  // Only the mantissa bits of the normalizing shift are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [43:0] mrg_d_shift = {mrg_d_s4, 16'd0} >> (mrg_kd_s4 + 5'd1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [15:0] mrg_md_s5;
+  reg  [ 4:0] mrg_kd_s5;
+  reg         mrg_test_s5;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_md_s5   <= mrg_d_shift[15:0];
+      mrg_kd_s5   <= mrg_kd_s4;
+      mrg_test_s5 <= mrg_test_s4;
+    end
+  end
+
+  // GHOST TEST, SQUARED DIFFERENCE
+  // The square is taken on the 16-bit mantissa, not on the 28-bit difference. The
+  // truncation is far below the resolution of the threshold.
+  // The low product bits fall below the 16-bit mantissa.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] mrg_sq_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ 4:0] mrg_kd_s6;
+  reg        mrg_test_s6;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_sq_s6   <= mrg_md_s5 * mrg_md_s5;
+      mrg_kd_s6   <= mrg_kd_s5;
+      mrg_test_s6 <= mrg_test_s5;
+    end
+  end
+
+  // Exponent plus 46 of the squared difference: 2 kd + t.
+  reg [15:0] mrg_ml_s7;
+  reg [ 6:0] mrg_el_s7;
+  reg        mrg_test_s7;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_ml_s7   <= mrg_sq_s6[31] ? mrg_sq_s6[31:16] : mrg_sq_s6[30:15];
+      mrg_el_s7   <= {1'b0, mrg_kd_s6, 1'b0} + (mrg_sq_s6[31] ? 7'd16 : 7'd15);
+      mrg_test_s7 <= mrg_test_s6;
+    end
+  end
+
+  // GHOST TEST, VARIANCE SUM ALIGNMENT
+  wire mrg_own_big = (mrg_ev_s7 >= mrg_evref_s7);
+  reg [15:0] mrg_mb_s8;
+  reg [15:0] mrg_mo_s8;
+  reg [5:0] mrg_de_s8;
+  reg [5:0] mrg_eb_s8;
+  reg [15:0] mrg_ml_s8;
+  reg [6:0] mrg_el_s8;
+  reg mrg_test_s8;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_mb_s8   <= mrg_own_big ? mrg_mv_s7 : mrg_mvref_s7;
+      mrg_mo_s8   <= mrg_own_big ? mrg_mvref_s7 : mrg_mv_s7;
+      mrg_de_s8   <= mrg_own_big ? mrg_ev_s7 - mrg_evref_s7 : mrg_evref_s7 - mrg_ev_s7;
+      mrg_eb_s8   <= mrg_own_big ? mrg_ev_s7 : mrg_evref_s7;
+      mrg_ml_s8   <= mrg_ml_s7;
+      mrg_el_s8   <= mrg_el_s7;
+      mrg_test_s8 <= mrg_test_s7;
+    end
+  end
+
+  reg [15:0] mrg_mb_s9;
+  reg [15:0] mrg_mo_s9;
+  reg [ 5:0] mrg_eb_s9;
+  reg [15:0] mrg_ml_s9;
+  reg [ 6:0] mrg_el_s9;
+  reg        mrg_test_s9;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_mb_s9   <= mrg_mb_s8;
+      mrg_mo_s9   <= (mrg_de_s8 >= 6'd16) ? 16'd0 : mrg_mo_s8 >> mrg_de_s8[3:0];
+      mrg_eb_s9   <= mrg_eb_s8;
+      mrg_ml_s9   <= mrg_ml_s8;
+      mrg_el_s9   <= mrg_el_s8;
+      mrg_test_s9 <= mrg_test_s8;
+    end
+  end
+
+  // GHOST TEST, VARIANCE SUM
+  reg [16:0] mrg_vs_s10;
+  reg [ 5:0] mrg_eb_s10;
+  reg [15:0] mrg_ml_s10;
+  reg [ 6:0] mrg_el_s10;
+  reg        mrg_test_s10;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_vs_s10   <= {1'b0, mrg_mb_s9} + {1'b0, mrg_mo_s9};
+      mrg_eb_s10   <= mrg_eb_s9;
+      mrg_ml_s10   <= mrg_ml_s9;
+      mrg_el_s10   <= mrg_el_s9;
+      mrg_test_s10 <= mrg_test_s9;
+    end
+  end
+
+  reg [15:0] mrg_msum_s11;
+  reg [ 5:0] mrg_es_s11;
+  reg [15:0] mrg_ml_s11;
+  reg [ 6:0] mrg_el_s11;
+  reg        mrg_test_s11;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_msum_s11 <= mrg_vs_s10[16] ? mrg_vs_s10[16:1] : mrg_vs_s10[15:0];
+      mrg_es_s11   <= mrg_eb_s10 + {5'd0, mrg_vs_s10[16]};
+      mrg_ml_s11   <= mrg_ml_s10;
+      mrg_el_s11   <= mrg_el_s10;
+      mrg_test_s11 <= mrg_test_s10;
+    end
+  end
+
+  // GHOST TEST, THRESHOLD
+  // The low product bits fall below the 16-bit mantissa.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] mrg_tp_s12;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ 6:0] mrg_er_s12;
+  reg        mrg_k2z_s12;
+  reg [15:0] mrg_ml_s12;
+  reg [ 6:0] mrg_el_s12;
+  reg        mrg_test_s12;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_tp_s12   <= mrg_msum_s11 * mrg_mk_c11;
+      mrg_er_s12   <= {1'b0, mrg_es_s11} + {3'd0, mrg_kk_c11} + 7'd8;
+      mrg_k2z_s12  <= mrg_k2z_c11;
+      mrg_ml_s12   <= mrg_ml_s11;
+      mrg_el_s12   <= mrg_el_s11;
+      mrg_test_s12 <= mrg_test_s11;
+    end
+  end
+
+  // Exponent plus 46 of the threshold: es + 15 + kk + t + 8.
+  reg [15:0] mrg_mt_s13;
+  reg [ 6:0] mrg_er_s13;
+  reg        mrg_k2z_s13;
+  reg [15:0] mrg_ml_s13;
+  reg [ 6:0] mrg_el_s13;
+  reg        mrg_test_s13;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_mt_s13   <= mrg_tp_s12[31] ? mrg_tp_s12[31:16] : mrg_tp_s12[30:15];
+      mrg_er_s13   <= mrg_er_s12 + (mrg_tp_s12[31] ? 7'd16 : 7'd15);
+      mrg_k2z_s13  <= mrg_k2z_s12;
+      mrg_ml_s13   <= mrg_ml_s12;
+      mrg_el_s13   <= mrg_el_s12;
+      mrg_test_s13 <= mrg_test_s12;
+    end
+  end
+
+  // GHOST TEST, COMPARE
+  reg mrg_over_s14;
+  reg mrg_test_s14;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_over_s14 <= mrg_k2z_s13 || (mrg_el_s13 > mrg_er_s13) ||
+          ((mrg_el_s13 == mrg_er_s13) && (mrg_ml_s13 > mrg_mt_s13));
+      mrg_test_s14 <= mrg_test_s13;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_gh_s15 <= mrg_test_s14 && mrg_over_s14;
     end
   end
 

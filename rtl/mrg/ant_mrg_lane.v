@@ -1,10 +1,11 @@
-// One merge pixel: three exposure front ends, weight alignment, weighted mean and clip floor.
+// One merge pixel: exposure front ends, ghost reference, weight alignment, mean and clip floor.
 module ant_mrg_lane (
     input  wire        clk,
     input  wire        mrg_en,
     input  wire [35:0] mrg_x,
     input  wire [ 2:0] mrg_unt_s1,
     input  wire [ 1:0] mrg_n_c1,
+    input  wire        mrg_gen_c1,
     // constants for the stage written next, per exposure, selected by that beat's parity
     input  wire [35:0] mrg_bl_c0,
     input  wire [35:0] mrg_sat_c0,
@@ -18,6 +19,10 @@ module ant_mrg_lane (
     input  wire [47:0] mrg_mr_c5,
     input  wire [14:0] mrg_kr2_c6,
     input  wire [ 2:0] mrg_r2z_c6,
+    input  wire [47:0] mrg_r_c1,
+    input  wire [15:0] mrg_mk_c11,
+    input  wire [ 3:0] mrg_kk_c11,
+    input  wire        mrg_k2z_c11,
     input  wire [47:0] mrg_r_c15,
     input  wire [ 1:0] mrg_f_c32,
     input  wire [59:0] mrg_cf_c34,
@@ -33,36 +38,56 @@ module ant_mrg_lane (
   // EXPOSURE FRONT ENDS
   wire [ 2:0] mrg_satf_s1;
   wire [ 2:0] mrg_excl_s1;
+  wire [ 2:0] mrg_test_s1;
+  wire [83:0] mrg_y_s2;
+  wire [47:0] mrg_mv_s7;
+  wire [17:0] mrg_ev_s7;
+  reg  [27:0] mrg_yref_s2;
+  reg  [15:0] mrg_mvref_s7;
+  reg  [ 5:0] mrg_evref_s7;
   wire [35:0] mrg_p_s15;
   wire [47:0] mrg_wn_s15;
   wire [20:0] mrg_ew_s15;
   wire [ 2:0] mrg_wz_s15;
+  wire [ 2:0] mrg_gh_s15;
 
   genvar e;
   generate
     for (e = 0; e < ANT_EXP_N; e = e + 1) begin : g_expo
       ant_mrg_expo u_expo (
-          .clk        (clk),
-          .mrg_en     (mrg_en),
-          .mrg_x      (mrg_x[12*e+:12]),
-          .mrg_bl_c0  (mrg_bl_c0[12*e+:12]),
-          .mrg_sat_c0 (mrg_sat_c0[12*e+:12]),
-          .mrg_knee_c0(mrg_knee_c0[12*e+:12]),
-          .mrg_q_c0   (mrg_q_c0[12*e+:12]),
-          .mrg_a_c1   (mrg_a_c1[16*e+:16]),
-          .mrg_rs_c1  (mrg_rs_c1[16*e+:16]),
-          .mrg_b_c2   (mrg_b_c2[16*e+:16]),
-          .mrg_ks_c2  (mrg_ks_c2[4*e+:4]),
-          .mrg_fl_c2  (mrg_fl_c2[16*e+:16]),
-          .mrg_mr_c5  (mrg_mr_c5[16*e+:16]),
-          .mrg_kr2_c6 (mrg_kr2_c6[5*e+:5]),
-          .mrg_r2z_c6 (mrg_r2z_c6[e]),
-          .mrg_excl_s1(mrg_excl_s1[e]),
-          .mrg_satf_s1(mrg_satf_s1[e]),
-          .mrg_p_s15  (mrg_p_s15[12*e+:12]),
-          .mrg_wn_s15 (mrg_wn_s15[16*e+:16]),
-          .mrg_ew_s15 (mrg_ew_s15[7*e+:7]),
-          .mrg_wz_s15 (mrg_wz_s15[e])
+          .clk         (clk),
+          .mrg_en      (mrg_en),
+          .mrg_x       (mrg_x[12*e+:12]),
+          .mrg_bl_c0   (mrg_bl_c0[12*e+:12]),
+          .mrg_sat_c0  (mrg_sat_c0[12*e+:12]),
+          .mrg_knee_c0 (mrg_knee_c0[12*e+:12]),
+          .mrg_q_c0    (mrg_q_c0[12*e+:12]),
+          .mrg_a_c1    (mrg_a_c1[16*e+:16]),
+          .mrg_rs_c1   (mrg_rs_c1[16*e+:16]),
+          .mrg_b_c2    (mrg_b_c2[16*e+:16]),
+          .mrg_ks_c2   (mrg_ks_c2[4*e+:4]),
+          .mrg_fl_c2   (mrg_fl_c2[16*e+:16]),
+          .mrg_mr_c5   (mrg_mr_c5[16*e+:16]),
+          .mrg_kr2_c6  (mrg_kr2_c6[5*e+:5]),
+          .mrg_r2z_c6  (mrg_r2z_c6[e]),
+          .mrg_r_c1    (mrg_r_c1[16*e+:16]),
+          .mrg_mk_c11  (mrg_mk_c11),
+          .mrg_kk_c11  (mrg_kk_c11),
+          .mrg_k2z_c11 (mrg_k2z_c11),
+          .mrg_excl_s1 (mrg_excl_s1[e]),
+          .mrg_test_s1 (mrg_test_s1[e]),
+          .mrg_yref_s2 (mrg_yref_s2),
+          .mrg_mvref_s7(mrg_mvref_s7),
+          .mrg_evref_s7(mrg_evref_s7),
+          .mrg_satf_s1 (mrg_satf_s1[e]),
+          .mrg_y_s2    (mrg_y_s2[28*e+:28]),
+          .mrg_mv_s7   (mrg_mv_s7[16*e+:16]),
+          .mrg_ev_s7   (mrg_ev_s7[6*e+:6]),
+          .mrg_p_s15   (mrg_p_s15[12*e+:12]),
+          .mrg_wn_s15  (mrg_wn_s15[16*e+:16]),
+          .mrg_ew_s15  (mrg_ew_s15[7*e+:7]),
+          .mrg_wz_s15  (mrg_wz_s15[e]),
+          .mrg_gh_s15  (mrg_gh_s15[e])
       );
     end
   endgenerate
@@ -76,6 +101,52 @@ module ant_mrg_lane (
   assign mrg_excl_s1[1] = !mrg_enabled[1] || (mrg_unt_s1[1] && (mrg_good[0] || mrg_good[2]));
   assign mrg_excl_s1[2] = !mrg_enabled[2] || (mrg_unt_s1[2] && (mrg_good[0] || mrg_good[1]));
 
+  // GHOST REFERENCE
+  // The longest intact unsaturated exposure, else the longest unsaturated one, else the shortest.
+  // An untrusted reference turns the test off, so concealed data never remove intact data.
+  wire [2:0] mrg_unsat = mrg_enabled & ~mrg_satf_s1;
+  wire [2:0] mrg_pick = (mrg_good != 3'd0) ? mrg_good : (mrg_unsat != 3'd0) ? mrg_unsat :
+      mrg_shortest;
+  wire [2:0] mrg_ref_s1 = mrg_pick & {!mrg_pick[1] && !mrg_pick[0], !mrg_pick[0], 1'b1};
+  wire mrg_ref_unt = ((mrg_ref_s1 & mrg_unt_s1) != 3'd0);
+
+  assign mrg_test_s1 = (mrg_gen_c1 && !mrg_ref_unt) ? mrg_enabled & ~mrg_unt_s1 & ~mrg_ref_s1 :
+      3'd0;
+
+  reg [2:0] mrg_ref_d[2:7];
+  integer r;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_ref_d[2] <= mrg_ref_s1;
+      for (r = 3; r <= 7; r = r + 1) begin
+        mrg_ref_d[r] <= mrg_ref_d[r-1];
+      end
+    end
+  end
+
+  always @(*) begin
+    case (mrg_ref_d[2])
+      3'b010:  mrg_yref_s2 = mrg_y_s2[55:28];
+      3'b100:  mrg_yref_s2 = mrg_y_s2[83:56];
+      default: mrg_yref_s2 = mrg_y_s2[27:0];
+    endcase
+    case (mrg_ref_d[7])
+      3'b010: begin
+        mrg_mvref_s7 = mrg_mv_s7[31:16];
+        mrg_evref_s7 = mrg_ev_s7[11:6];
+      end
+      3'b100: begin
+        mrg_mvref_s7 = mrg_mv_s7[47:32];
+        mrg_evref_s7 = mrg_ev_s7[17:12];
+      end
+      default: begin
+        mrg_mvref_s7 = mrg_mv_s7[15:0];
+        mrg_evref_s7 = mrg_ev_s7[5:0];
+      end
+    endcase
+  end
+
   // CLIP FLAGS
   wire [2:0] mrg_clip_s1 = mrg_enabled & ~mrg_shortest & mrg_satf_s1 & ~mrg_excl_s1;
   reg [2:0] mrg_clip_d[2:34];
@@ -84,16 +155,22 @@ module ant_mrg_lane (
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_clip_d[2] <= mrg_clip_s1;
-      for (k = 3; k <= 34; k = k + 1) begin
+      for (k = 3; k <= 15; k = k + 1) begin
+        mrg_clip_d[k] <= mrg_clip_d[k-1];
+      end
+      mrg_clip_d[16] <= mrg_clip_d[15] & ~mrg_gh_s15;
+      for (k = 17; k <= 34; k = k + 1) begin
         mrg_clip_d[k] <= mrg_clip_d[k-1];
       end
     end
   end
 
   // LARGEST WEIGHT EXPONENT AND NORMALIZED VALUES
-  wire [ 6:0] mrg_ew0 = mrg_wz_s15[0] ? 7'd0 : mrg_ew_s15[6:0];
-  wire [ 6:0] mrg_ew1 = mrg_wz_s15[1] ? 7'd0 : mrg_ew_s15[13:7];
-  wire [ 6:0] mrg_ew2 = mrg_wz_s15[2] ? 7'd0 : mrg_ew_s15[20:14];
+  // A disagreeing exposure drops out before the alignment, so the reference sets the scale.
+  wire [ 2:0] mrg_drop = mrg_wz_s15 | mrg_gh_s15;
+  wire [ 6:0] mrg_ew0 = mrg_drop[0] ? 7'd0 : mrg_ew_s15[6:0];
+  wire [ 6:0] mrg_ew1 = mrg_drop[1] ? 7'd0 : mrg_ew_s15[13:7];
+  wire [ 6:0] mrg_ew2 = mrg_drop[2] ? 7'd0 : mrg_ew_s15[20:14];
   wire [ 6:0] mrg_ew01 = (mrg_ew1 > mrg_ew0) ? mrg_ew1 : mrg_ew0;
   reg  [ 6:0] mrg_emax_s16;
   reg  [47:0] mrg_wn_s16;
@@ -109,7 +186,7 @@ module ant_mrg_lane (
       mrg_emax_s16 <= (mrg_ew2 > mrg_ew01) ? mrg_ew2 : mrg_ew01;
       mrg_wn_s16   <= mrg_wn_s15;
       mrg_ew_s16   <= mrg_ew_s15;
-      mrg_wz_s16   <= mrg_wz_s15;
+      mrg_wz_s16   <= mrg_drop;
       mrg_y_s16    <= {mrg_y2, mrg_y1, mrg_y0};
     end
   end

@@ -80,6 +80,8 @@ module ant_mrg_setup (
   reg  [         35:0] mrg_sat_q;
   reg  [         47:0] mrg_r_q;
   reg  [          8:0] mrg_gain_q;
+  reg                  mrg_gen_q;
+  reg  [         15:0] mrg_k2_q;
 
   always @(posedge clk) begin
     if (mrg_start) begin
@@ -104,6 +106,8 @@ module ant_mrg_setup (
       mrg_gain_q <= {
         mrg_cfg[ANT_CFG_GAIN2_LSB+:3], mrg_cfg[ANT_CFG_GAIN1_LSB+:3], mrg_cfg[ANT_CFG_GAIN0_LSB+:3]
       };
+      mrg_gen_q <= mrg_cfg[ANT_CFG_GHOST_EN_LSB];
+      mrg_k2_q <= mrg_cfg[ANT_CFG_GHOST_K2_LSB+:ANT_CFG_GHOST_K2_W];
     end
   end
 
@@ -309,6 +313,27 @@ module ant_mrg_setup (
 
   wire [35:0] mrg_q_all = {12'd0, mrg_q1_q, mrg_q0_q};
 
+  // GHOST THRESHOLD
+  reg [3:0] mrg_kk;
+  integer y;
+
+  always @(*) begin
+    mrg_kk = 4'd0;
+    for (y = 0; y < 16; y = y + 1) begin
+      if (mrg_k2_q[y]) begin
+        mrg_kk = y[3:0];
+      end
+    end
+  end
+
+  reg [ 3:0] mrg_kk_q;
+  reg [15:0] mrg_mk_q;
+
+  always @(posedge clk) begin
+    mrg_kk_q <= mrg_kk;
+    mrg_mk_q <= mrg_k2_q << (4'd15 - mrg_kk_q);
+  end
+
   // COPY PER PARITY
   reg [ANT_MRG_FC_W-1:0] mrg_fc_new;
   reg [ANT_MRG_FC_W-1:0] mrg_fc_q[0:1];
@@ -335,6 +360,10 @@ module ant_mrg_setup (
     end
     mrg_fc_new[ANT_MRG_FC_N_LSB+:2] = mrg_n_q;
     mrg_fc_new[ANT_MRG_FC_F_LSB+:2] = mrg_f_q;
+    mrg_fc_new[ANT_MRG_FC_GEN_LSB] = mrg_gen_q;
+    mrg_fc_new[ANT_MRG_FC_MK_LSB+:16] = mrg_mk_q;
+    mrg_fc_new[ANT_MRG_FC_KK_LSB+:4] = mrg_kk_q;
+    mrg_fc_new[ANT_MRG_FC_K2Z_LSB] = (mrg_k2_q == 16'd0);
   end
 
   always @(posedge clk) begin
