@@ -33,6 +33,7 @@ elab:
 -include dv/unit/unit.mk
 -include formal/formal.mk
 -include syn/synth.mk
+-include dv/accuracy/accuracy.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -2,7 +2,7 @@
 set -u
 passed=0
 failed=0
-steps=("lint" "elab" "regs" "unit" "test" "formal")
+steps=("lint" "elab" "regs" "accuracy" "unit" "test" "formal")
 
 for step in "${steps[@]}"; do
   log="build/ci/$step.log"

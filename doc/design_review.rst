@@ -1,0 +1,121 @@
+#############
+Design review
+#############
+
+Two rounds of review broke the plan before the RTL was written. Reviewers worked concrete cases through the architecture and reported only faults they could show. Every finding below changed the plan, and the last column names the test or run that covers the fix. The test names are those of ``dv/tests/tests.txt`` and the unit testbenches. Results of the latest run are in the README.
+
+First round
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A coarse winner at mvy = -16 makes the refine read line -18, a band slot already refilled, so the vector depends on DRAM timing, and +18 waits for a slot that frees only after the refine.
+     - high
+     - Refine candidates outside +/-16 are never evaluated.
+     - Search build: planned top-level test with global motion of exactly +/-16 and +/-14 and a flat noisy scene. Not yet run.
+   * - DR2
+     - After a 256 x 64 frame the sensor stops. Lines 48 to 63 stay in the delay line and the test hangs.
+     - high
+     - ``ant_me`` drains the last tile row by line number, and ``ant_dpc`` emits its last two lines without waiting.
+     - ``sensor_stop``
+   * - DR3
+     - At minimum vertical blanking ``ant_me`` and ``ant_tnr`` decide reference validity at different times.
+     - high
+     - ``ant_ref`` alone decides per frame after the previous frame's last write response and hands the decision to ``ant_me``, which stamps it on every beat.
+     - ``min_vblank``
+   * - DR4
+     - Single-word band and delay-line reads cannot feed the refine at one tile per 16 cycles.
+     - medium
+     - One band bank per slot in three word-interleaved sub-banks, delay line four beats per word.
+     - Search build: planned full-width throughput test with random motion. Not yet run.
+   * - DR5
+     - Frame n writes 256 x 64 with a 512-byte pitch and frame n+1 reads it as 512 wide.
+     - medium
+     - Validity records W, H, base and pitch, and any difference restarts.
+     - ``geometry_change``, ``unit_ref``
+   * - DR6
+     - Exposure 1 loses its frame start, its lines are dropped as extras and the aligner waits forever.
+     - high
+     - Frame-start window of 16e+1 lines, drops at the port without a slot, missing-line backstop at exposure 0's line y+16e+2.
+     - ``repair_lost_sof_e1``, ``repair_lost_sof_e2``, ``expn_change``, ``reset_mid_frame``, ``unit_ing``
+   * - DR7
+     - A frame cut at line 100 followed at once by the next frame start owes 2,060 lines while the next frame fills the pool.
+     - high
+     - A frame start while the previous frame owes lines drops the new frame whole. At most two frames are in flight.
+     - ``runt_frames``, ``unit_ing``
+   * - DR8
+     - A pixel saturated in every exposure computes 0 x 1/0.
+     - high
+     - The shortest enabled exposure's roll-off stops at a floor, and variance is clamped to one code.
+     - ``ramp_full_scale``, ``saturated_single``, ``crc_short_saturated_long``
+   * - DR9
+     - A reset with fill bursts and half a write burst outstanding leaves old beats in flight.
+     - high
+     - ``rst_n`` is ARESETn, ledgers are tagged by frame, accepted bursts are completed with WSTRB zero, late responses are discarded, deadline on the last B.
+     - ``reset_axi_traffic``, ``dram_stop_recover``, ``unit_ref``, top-level AXI checker
+   * - DR10
+     - The knee roll-off makes a noise-free ramp fall by 39 codes.
+     - high
+     - Clip floor at the clip level times the ratio, and a flat roll-off level near saturation that limits the per-code drop. The flat level is taken from the ratio to the shortest enabled exposure, because the ratio to the next shorter one still left one-code drops with three exposures.
+     - ``ramp_full_scale``, ``make accuracy``
+   * - DR11
+     - 0.5% of a float64 merge at 64 codes is tighter than integer output rounding.
+     - high
+     - Output carries F fraction bits, accuracy is measured at F = 2, and the F = 0 limit is stated.
+     - ``make accuracy``
+   * - DR12
+     - Concealing line y+2 needs raw y+4 while y is detected, so detection sees a flagged line.
+     - medium
+     - Six lines per exposure. The built window still replaces an untrusted line y+2 by line y-2 for detection instead of concealing it, which the known-issues list records.
+     - ``flag_near_repair``
+   * - DR13
+     - At 32 lines of stagger the pool has about four spare slots.
+     - medium
+     - 60 slots.
+     - ``max_stagger_stalls``
+
+Second round
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - Exposure 0 loses line 500 without a trace. Numbering by arrival shifts every later row, and two lost lines of exposure 1 at 16 lines of stagger fill the pool.
+     - high
+     - Exposure 0 gets a line timer with virtual line starts. Exposures 1 and 2 keep a balance of lines against exposure-0 periods, and a single line after a deficit is renumbered. Lines already declared missing are dropped at the port.
+     - ``repair_lost_e0``, ``repair_lost_e1``, ``repair_two_lost_e1``, ``unit_ing``
+   * - SR2
+     - A CRC error on the long exposure makes the concealed long value the ghost reference, which then overrules the intact exposures.
+     - high
+     - The ghost reference is chosen among intact exposures while one is unsaturated. Untrusted exposures are left out of the comparison and the clip floor.
+     - Ghost build: the rule is in the merge specification and the RTL. The top-level ghost tests are planned and not yet run.
+   * - SR3
+     - A short line padded with zeros looks like a dark, unsaturated long exposure and wins the merge.
+     - high
+     - Padded lines are untrusted as well as repaired.
+     - ``repair_short_long``, ``unit_ing``
+   * - SR4
+     - F changes from 0 to 2 with W, H, base and pitch unchanged, and the reference is blended at a quarter of its scale.
+     - medium
+     - Buffer validity records F.
+     - ``geometry_change``, ``unit_ref``
+   * - SR5
+     - A frame start between two ratio writes runs a frame with half an update.
+     - medium
+     - A commit bit. A frame start takes the working set only after a commit, otherwise it repeats the previous frame's set.
+     - ``commit_semantics``, ``ratio_mid_frame``

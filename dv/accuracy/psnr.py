@@ -1,0 +1,168 @@
+import argparse
+import os
+import sys
+
+import numpy as np
+
+USAGE = """\
+usage: psnr.py [options] SCENE_DIR
+
+Measures the denoiser on a sequence written by make_scene.py. SCENE_DIR holds
+scene.txt, truth_<n>.npy and, for a moving sequence, mask_<n>.npy. The
+testbench writes, per frame n (three digits from 000), into SCENE_DIR or the
+folder given by --results:
+
+  merged_<n>.hex     merged frame as it enters the denoiser
+  output_<n>.hex     denoised frame as it leaves m_axis
+
+one 20-bit pixel per line in 5 hex digits, row by row from the top left, W*H
+lines ($fdisplay with "%05x"). The same data may be given as decimal text
+(.txt, one pixel per line) or as a .npy array of shape H x W instead.
+
+PSNR is 10 log10(peak^2 / MSE) against truth * 2^F, with peak the largest
+truth value of the sequence on that scale.
+
+  static sequence   gain = PSNR(output) - PSNR(merged) at frame --frame,
+                    target at least 4 dB
+  moving sequence   PSNR over the mask, pooled over frames 1 and up,
+                    target output at most 0.5 dB below merged
+
+The last line reads "N passed, M failed"; the exit status is 1 on any failure
+or missing file.
+
+options:
+  --results DIR      folder with the testbench's frames (default SCENE_DIR)
+  --frame N          frame for the static gain (default 7, the eighth frame)
+"""
+
+STATIC_GAIN_DB = 4.0
+MOVING_LOSS_DB = 0.5
+
+
+def parse():
+    parser = argparse.ArgumentParser(add_help=False)
+    parser.add_argument("-h", "--help", action="store_true")
+    parser.add_argument("scene", nargs="?")
+    parser.add_argument("--results")
+    parser.add_argument("--frame", type=int, default=7)
+    args = parser.parse_args()
+    if args.help or args.scene is None:
+        print(USAGE, end="")
+        sys.exit(0 if args.help else 2)
+    return args
+
+
+def read_settings(folder):
+    settings = {}
+    with open(os.path.join(folder, "scene.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2:
+                settings[words[0]] = words[1]
+    return settings
+
+
+def read_frame(folder, stem, height, width):
+    for suffix in (".hex", ".txt", ".npy"):
+        name = os.path.join(folder, stem + suffix)
+        if not os.path.exists(name):
+            continue
+        if suffix == ".npy":
+            pixels = np.load(name)
+        else:
+            with open(name) as handle:
+                base = 16 if suffix == ".hex" else 10
+                pixels = np.array([int(word, base) for word in handle.read().split()], np.int64)
+        if pixels.size != height * width:
+            raise ValueError(f"{name} has {pixels.size} pixels, expected {height * width}")
+        return pixels.reshape(height, width).astype(np.float64)
+    raise FileNotFoundError(f"{os.path.join(folder, stem)}.hex (or .txt, .npy) is missing")
+
+
+def psnr(peak, error_sum, count):
+    mse = error_sum / max(1, count)
+    return float("inf") if mse == 0 else 10.0 * np.log10(peak * peak / mse)
+
+
+def main():
+    args = parse()
+    results_dir = args.results or args.scene
+    passed = 0
+    failed = 0
+
+    try:
+        settings = read_settings(args.scene)
+        kind = settings["kind"]
+        width = int(settings["width"])
+        height = int(settings["height"])
+        frames = int(settings["frames"])
+        scale = float(1 << int(settings["frac"]))
+        truth = [np.load(os.path.join(args.scene, f"truth_{n:03d}.npy")) * scale for n in range(frames)]
+        merged = [read_frame(results_dir, f"merged_{n:03d}", height, width) for n in range(frames)]
+        output = [read_frame(results_dir, f"output_{n:03d}", height, width) for n in range(frames)]
+        masks = None
+        if kind == "moving":
+            masks = [np.load(os.path.join(args.scene, f"mask_{n:03d}.npy")).astype(bool) for n in range(frames)]
+    except (OSError, KeyError, ValueError) as problem:
+        print(f"cannot read the sequence: {problem}")
+        print("0 passed, 1 failed")
+        return 1
+
+    peak = max(float(t.max()) for t in truth)
+    print(f"{kind} sequence, {width}x{height}, {frames} frames, peak {peak:.0f}")
+    print("frame  merged dB  output dB  gain dB")
+    for n in range(frames):
+        size = truth[n].size
+        before = psnr(peak, float(((merged[n] - truth[n]) ** 2).sum()), size)
+        after = psnr(peak, float(((output[n] - truth[n]) ** 2).sum()), size)
+        print(f"{n:5d}  {before:9.2f}  {after:9.2f}  {after - before:7.2f}")
+
+    # STATIC GAIN
+    if kind == "static":
+        n = args.frame
+        if n >= frames:
+            print(f"FAIL static gain: frame {n} is not in the sequence")
+            failed += 1
+        else:
+            size = truth[n].size
+            before = psnr(peak, float(((merged[n] - truth[n]) ** 2).sum()), size)
+            after = psnr(peak, float(((output[n] - truth[n]) ** 2).sum()), size)
+            gain = after - before
+            ok = gain >= STATIC_GAIN_DB
+            print(f"{'PASS' if ok else 'FAIL'} static gain at frame {n}: {gain:.2f} dB "
+                  f"(merged {before:.2f} dB, output {after:.2f} dB, target {STATIC_GAIN_DB:g} dB)")
+            passed += ok
+            failed += not ok
+
+    # MOVING REGION
+    if kind == "moving":
+        error_merged = 0.0
+        error_output = 0.0
+        count = 0
+        for n in range(1, frames):
+            region = masks[n]
+            error_merged += float(((merged[n] - truth[n])[region] ** 2).sum())
+            error_output += float(((output[n] - truth[n])[region] ** 2).sum())
+            count += int(region.sum())
+        if count == 0:
+            print("FAIL moving region: the mask is empty")
+            failed += 1
+        else:
+            before = psnr(peak, error_merged, count)
+            after = psnr(peak, error_output, count)
+            ok = after - before >= -MOVING_LOSS_DB
+            print(f"{'PASS' if ok else 'FAIL'} moving region: output {after:.2f} dB, merged {before:.2f} dB, "
+                  f"difference {after - before:+.2f} dB over {count} pixels (limit -{MOVING_LOSS_DB:g} dB)")
+            passed += ok
+            failed += not ok
+
+    if kind not in ("static", "moving"):
+        print(f"FAIL unknown sequence kind {kind}")
+        failed += 1
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

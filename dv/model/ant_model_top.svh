@@ -1,0 +1,225 @@
+typedef struct {
+  longint cycle;
+  bit [11:0] addr;
+  bit [31:0] data;
+} ant_apb_write_t;
+
+// Whole-block model: the testbench's entry points and the per-frame chain.
+class ant_model;
+  ant_out_frame out_q[$];
+  ant_ref_frame ref_q[$];
+  int unsigned cnt[18];
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit cnt_exact[18];  // read by the testbench through the handle
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNDRIVEN */
+  bit keep_stages;  // set by a test that checks the aligned frames
+  /* verilator lint_on UNDRIVEN */
+  ant_ing_frame aligned_q[$];
+
+  ant_model_csr csr;
+  ant_model_ing ing;
+  ant_model_ref refm;
+  ant_apb_write_t apb_q[$];
+  int unsigned unpredictable_numbers[$];
+  longint now;
+
+  function new();
+    csr = new;
+    refm = new;
+    ing = new(csr);
+    reset();
+  endfunction
+
+  function void reset();
+    csr.reset();
+    refm.reset();
+    ing.reset();
+    apb_q.delete();
+    unpredictable_numbers.delete();
+    out_q.delete();
+    ref_q.delete();
+    aligned_q.delete();
+    for (int i = 0; i < ANT_EV_N; i++) begin
+      cnt[i] = 0;
+      cnt_exact[i] = 1;
+    end
+    now = 0;
+  endfunction
+
+  // TESTBENCH ENTRY POINTS
+  function void apb_write(bit [11:0] addr, bit [31:0] data, longint cycle);
+    ant_apb_write_t w;
+    w.cycle = cycle;
+    w.addr = addr;
+    w.data = data;
+    apb_q.push_back(w);
+  endfunction
+
+  // Ingress decides on a beat one cycle later, so a register write in the beat's cycle counts.
+  function void sensor_beat(longint cycle, bit [47:0] tdata, bit [3:0] tuser, bit tlast);
+    apply_writes(cycle);
+    ing.beat(cycle, tdata, tuser, tlast);
+    if (cycle > now) now = cycle;
+    collect();
+  endfunction
+
+  function void advance(longint cycle);
+    apply_writes(cycle);
+    ing.advance(cycle);
+    if (cycle > now) now = cycle;
+    collect();
+  endfunction
+
+  function void apply_writes(longint cycle);
+    ant_apb_write_t w;
+    while (apb_q.size() > 0 && apb_q[0].cycle <= cycle) begin
+      w = apb_q.pop_front();
+      ing.advance(w.cycle);
+      collect();
+      csr.write_cycle = w.cycle;
+      void'(csr.write(w.addr, w.data, cnt));
+    end
+    ing.advance(cycle);
+    collect();
+  endfunction
+
+  // Windows add up and survive a reset, like the responder's.
+  function void set_read_error(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
+    ant_window_t w;
+    w.lo = lo;
+    w.hi = hi;
+    w.resp = resp;
+    refm.rd_windows.push_back(w);
+  endfunction
+
+  function void set_write_error(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
+    ant_window_t w;
+    w.lo = lo;
+    w.hi = hi;
+    w.resp = resp;
+    refm.wr_windows.push_back(w);
+  endfunction
+
+  function void clear_errors();
+    refm.rd_windows.delete();
+    refm.wr_windows.delete();
+  endfunction
+
+  // Frame number is not predictable, so its buffer stays invalid and the next frame restarts.
+  function void frame_unpredictable(int unsigned number);
+    bit found = 0;
+    foreach (out_q[i])
+    if (out_q[i].number == number) begin
+      out_q[i].unpredictable = 1;
+      found = 1;
+    end
+    foreach (ref_q[i]) if (ref_q[i].number == number) ref_q[i].unpredictable = 1;
+    if (found) refm.invalidate_all();
+    else unpredictable_numbers.push_back(number);
+    for (int i = ANT_EV_RD_ERR; i <= ANT_EV_B_DEADLINE; i++) cnt_exact[i] = 0;
+  endfunction
+
+  // Number the next accepted frame will get.
+  function int unsigned next_frame_number();
+    return ing.frame_count;
+  endfunction
+
+  // EVENTS
+  function void count(int ev, int unsigned n);
+    longint total;
+    if (ev < 0 || ev >= ANT_EV_N) return;
+    total = longint'(cnt[ev]) + longint'(n);
+    cnt[ev] = total > 65535 ? 65535 : int'(total);
+  endfunction
+
+  function void collect();
+    ant_ing_frame f;
+    for (int i = 0; i < ANT_EV_N; i++) begin
+      if (ing.ev[i] != 0) count(i, ing.ev[i]);
+      ing.ev[i] = 0;
+    end
+    while (ing.done_q.size() > 0) begin
+      f = ing.done_q.pop_front();
+      process(f);
+    end
+  endfunction
+
+  // PER-FRAME CHAIN
+  function void process(ant_ing_frame f);
+    ant_cfg c = f.cfg;
+    ant_tables t = f.tables;
+    bit p = f.parity;
+    bit use_ref;
+    bit read_error = 0;
+    bit unpredictable = 0;
+    int spatial_row;
+    int error_line;
+    int write_errors;
+    int unsigned dpc_static;
+    int unsigned dpc_dynamic;
+    bit [19:0] merged[][];
+    bit [15:0] companded[][];
+    bit [15:0] ref_codes[][];
+    int mvx[][];
+    int mvy[][];
+    ant_out_frame o = new;
+    ant_ref_frame r;
+
+    foreach (unpredictable_numbers[i])
+    if (unpredictable_numbers[i] == f.number) begin
+      unpredictable = 1;
+      unpredictable_numbers.delete(i);
+      break;
+    end
+
+    if (keep_stages) aligned_q.push_back(f.copy());
+    ant_model_dpc::conceal(f);
+    ant_model_dpc::correct(f, csr.map, dpc_static, dpc_dynamic);
+    count(ANT_EV_DPC_STATIC, dpc_static);
+    count(ANT_EV_DPC_DYNAMIC, dpc_dynamic);
+    ant_model_mrg::run(c, t, f, merged);
+
+    use_ref = refm.decide(c, p);
+    if (!use_ref) count(ANT_EV_REF_RESTART, 1);
+    if (unpredictable) refm.invalidate_all();
+    spatial_row = c.height;
+    if (use_ref) begin
+      error_line = refm.first_read_error(c, p);
+      if (error_line >= 0) begin
+        read_error = 1;
+        count(ANT_EV_RD_ERR, 1);
+        spatial_row = error_line <= 31 ? 0 : 16 * ((error_line - 16) / 16);
+      end
+    end
+
+    o.number = f.number;
+    o.width = c.width;
+    o.height = c.height;
+    o.restarted = !use_ref;
+    o.unpredictable = unpredictable;
+    o.rep = f.rep;
+    o.unt = f.unt;
+    companded = new[c.height];
+    for (int y = 0; y < c.height; y++) begin
+      companded[y] = new[c.width];
+      for (int x = 0; x < c.width; x++) companded[y][x] = ant_compand(merged[y][x]);
+    end
+    if (use_ref) ref_codes = refm.image[!p];
+    ant_model_me::search(c, use_ref, spatial_row, companded, ref_codes, mvx, mvy);
+    ant_model_tnr::run(c, t, merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix);
+
+    r = refm.writes(c, p, o);
+    r.unpredictable = unpredictable;
+    write_errors = refm.write_errors(c, p);
+    r.write_error = write_errors != 0;
+    count(ANT_EV_WR_ERR, write_errors);
+
+    if (read_error) refm.valid[!p] = 0;
+    refm.store(c, p, o, !f.fault && write_errors == 0 && !read_error && !unpredictable);
+    count(ANT_EV_FRAME_DONE, 1);
+    out_q.push_back(o);
+    ref_q.push_back(r);
+  endfunction
+endclass
