@@ -1,0 +1,285 @@
+Top-level verification
+======================
+
+We verify ``ant_top`` at its ports with a class-based, self-checking testbench in SystemVerilog, run in Verilator. Every expected value comes from the transaction-level model in ``dv/model`` (package ``ant_model_pkg``). The testbench never reads a value from inside the design, and the model sees only what the ports see.
+
+Testbench
+---------
+
+``dv/tb/ant_tb_top.sv`` holds the clock, the power-on reset, the ``ant_top`` instance, the bound port checker and one ``initial`` that hands the interfaces to the test runner. Everything else is in ``dv/tb/ant_tb_pkg.sv`` and its include files, as plain classes with tasks, queues and semaphores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Job
+   * - ``ant_sensor_driver``
+     - Plays sensor frames on ``s_axis``. A frame is built line by line into a list of line items, each with the earliest cycle it may start. Lines of one period follow each other with a random gap of 0 to 4 cycles.
+   * - ``ant_axi_responder``
+     - AXI4 subordinate with a sparse word memory. Read latency is drawn from 100 to 400 cycles per burst, R beats have random gaps, and ARREADY, AWREADY and WREADY stall at random. SLVERR or DECERR is returned by address window. A stop window answers nothing and then resumes. It resets with ``rst_n``, and memory contents survive the reset.
+   * - ``ant_apb_driver``
+     - APB accesses with setup and access phase, waiting on ``pready``.
+   * - ``ant_out_sink``
+     - Random ``m_axis_tready`` per cycle, with occasional long stalls.
+   * - ``ant_scoreboard``
+     - Compares every output beat and every reference write with the model.
+   * - ``ant_env``
+     - One monitor process that samples every port at each clock edge, feeds the model, runs the scoreboard and the progress watchdog.
+
+Randomness comes from one xorshift stream per component, seeded from the test seed, so a run is reproduced by its name and seed. Per-frame settings of ``clean_random_cfg`` use ``randomize()`` with constraints on W, H, N, F, ratios, black levels, knees and denoise weights, once per test.
+
+Model interface
+~~~~~~~~~~~~~~~
+
+The monitor calls the model only for what the block takes:
+
+- ``sensor_beat(cycle, tdata, tuser, tlast)`` for every beat with ``s_axis_tvalid`` high, and ``advance(cycle)`` in every other cycle.
+- ``apb_write(addr, data, cycle)`` for every write access that completes (``psel``, ``penable``, ``pready`` and ``pwrite`` high).
+- ``reset()`` in the first cycle with ``rst_n`` low. Beats and accesses are fed again from the third clock edge after ``rst_n`` rises, the first edge at which the block leaves reset.
+- ``set_read_error`` and ``set_write_error`` with the same windows that the responder answers with an error.
+- ``frame_unpredictable(n)`` for the frame in which a test stops the DRAM, because the watchdogs depend on timing.
+
+Stimulus timing
+~~~~~~~~~~~~~~~
+
+We keep every test inside the timing limits of the ingress specification, except where a test breaks one on purpose.
+
+- Line period LP = W + 32 cycles, so four lines of W/4 beats fit in one period and a late line never spills into the next one. This is above the N x W/4 minimum.
+- LINE_TIMEOUT = 1.5 LP and FRAME_TIMEOUT = 16 LP.
+- Stagger s1 and s2 - s1 are drawn from 0 to 16 per frame unless a test fixes them. Exposure 0 always starts its period, because its line starts define the periods. The order of exposures 1 and 2 is drawn per period.
+- Vertical blanking, from the start of exposure-0 line H-1 to the next frame start, is the smallest whole number of periods above (16(N-1) + 2) x LTO + 17 x W/4 cycles, with room for line H-1 starting two lines into its period.
+- Pitch is 2W rounded up to 512 bytes. Buffer A is at 0x0010_0000 and B at 0x0020_0000.
+- The output sink is ready 80% of cycles with a stall of up to 150 cycles every 500 cycles on average. This stays within the two line periods of back-pressure the ingress specification allows.
+
+Faults
+~~~~~~
+
+A sensor frame carries a list of faults, each naming an exposure, a line and an argument.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Fault
+     - Effect on the wire
+   * - LOST
+     - Line never sent
+   * - LATE
+     - Line sent in the next period, ahead of that exposure's on-time line
+   * - SHORT
+     - ``tlast`` after the given number of beats
+   * - LONG
+     - Extra beats past W/4, ``tlast`` on the last
+   * - FLAG
+     - ``tuser[3]`` on the given beat
+   * - NO_TLAST
+     - The given number of beats and no ``tlast``
+   * - LOST_SOF
+     - Line 0 sent without ``tuser[0]``
+   * - EXTRA
+     - Line H sent after the last line
+   * - IDX3
+     - One line of exposure index 3 in the given period
+   * - CUT
+     - Every exposure stops at the given period (runt frame)
+   * - PAUSE
+     - The stream pauses for the given number of cycles (frame timeout)
+
+A disabled exposure is a sensor that sends more exposures than CTRL.EXPN, and a frame start while the previous frame owes lines is a CUT frame followed at once by the next frame.
+
+Checks
+------
+
+Scoreboard
+~~~~~~~~~~
+
+- Output frames are matched in order with the model's frames. The model's frame number must equal the count of frames the output has started since reset.
+- Every beat is compared: four 20-bit pixels, ``tuser[0]`` on beat 0 of line 0 only, ``tuser[3:1]`` and ``tuser[6:4]`` against the line's repaired and untrusted tags, ``tuser[7]`` against the frame's restart decision, and ``tlast`` on beat W/4-1 of every line. A frame start inside a frame ends that frame with a geometry error and starts the next.
+- A frame the model marks unpredictable is checked for geometry only.
+- Reference writes of frame n are checked once output frame n+1 has ended. Frame n's writes fall between the last output beat of frame n-1 and the last output beat of frame n+1, so for every word of the model's expected image we take the last write to its address inside that window. A missing word, a wrong word or a partial strobe is an error. Words inside a write-error window are skipped.
+- At the end every strobed write must lie in the buffer of a frame whose window holds it, every expected frame must have appeared, and no output beat may be left over.
+- A read of a DRAM word that was never written is an error.
+- The 18 event counters are read over APB at the end and compared with the model's counts, except those the model marks inexact (watchdogs and deadline) and those a test excludes.
+
+Port checker
+~~~~~~~~~~~~
+
+``dv/checkers/ant_top_checker.sv`` is bound to ``ant_top`` and sees its ports only.
+
+- Valid and payload hold until ready on AW, W, B, AR, R and the output stream.
+- AR and AW: ID 0, size 5, INCR, cache 0011, prot 000, at most 16 beats, 32-byte aligned, no burst across 4 KB.
+- WLAST on exactly the last beat of each burst, matched in order against the AW lengths.
+- At most 16 read bursts in flight, and no R beat without an outstanding read.
+- Output geometry: a frame start only at a line start, every line of a frame as long as its first, ``tuser[6:1]`` constant within a line and ``tuser[7]`` within a frame, no beat before the first frame start, and every finished frame's size equal to one of the last four committed FRAME_SIZE values.
+- Reset: no valid and no ready on any port while ``rst_n`` is low and for two edges after it rises, and ``pready`` low while ``rst_n`` is low. The check starts at the second clock edge after power-on, because random initial state gives the internal reset no falling edge at time zero.
+- ``pslverr`` only in an access cycle.
+
+Watchdog
+~~~~~~~~
+
+A test fails when a frame is expected and no output beat has come for 60,000 cycles, or when it runs past 2,000,000 cycles.
+
+Tests
+-----
+
+Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three exposures unless stated. Unless stated, a test sends a clean frame, the frame under test and two clean frames after it, and the output and DRAM stall at random.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Drives
+     - Also checks
+   * - clean_recursion
+     - Six clean frames of a static noisy scene
+     - At least four frames run with a reference
+   * - clean_random_cfg
+     - Five frames with constrained-random settings, a noise or moving scene
+     -
+   * - repair_lost_e0, repair_lost_e1
+     - Line 10 of exposure 0 or 1 lost
+     -
+   * - repair_two_lost_e1
+     - Lines 9 and 10 of exposure 1 lost at s1 = 16
+     -
+   * - repair_late
+     - Exposure 1 line 12 and exposure 2 line 7 one period late
+     -
+   * - repair_short_long
+     - Short, long and no-``tlast`` lines, a one-beat last line
+     -
+   * - repair_flag
+     - Flagged lines on first, last and middle beats
+     -
+   * - repair_extra_index3
+     - Line H on exposures 0 and 1, a line of index 3
+     -
+   * - repair_lost_sof_e1, repair_lost_sof_e2, repair_lost_sof_e2_wide
+     - Frame start of exposure 1 or 2 lost (the wide case at s1 = 12)
+     -
+   * - repair_timeout
+     - Stream paused past FRAME_TIMEOUT at period 12
+     -
+   * - repair_disabled_exposure
+     - Three exposures sent with EXPN = 2
+     -
+   * - runt_frames
+     - Frame cut at line 12 with the next frame start at once, then runt frames with short and long blanking, then clean frames
+     -
+   * - random_faults
+     - Six frames with up to three faults each drawn from the table
+     -
+   * - sensor_stop
+     - Three 256 x 64 frames and the sensor stops
+     - Every frame whole
+   * - min_vblank
+     - Five frames at s1 = 16, s2 = 32 and the minimum blanking
+     - At least three frames with a reference
+   * - geometry_change
+     - W and H, pitch, base B and F changed between frames
+     -
+   * - expn_change
+     - EXPN 2 to 3 and 3 to 2 in mid-stream, one frame with a sensor still sending three
+     -
+   * - reset_mid_frame
+     - Reset at line 11 with the sensor running on, registers written again from the first cycle
+     - ID read ends in the first cycle after reset
+   * - reset_axi_traffic
+     - Reset with at least two reads and one write burst outstanding, H = 64
+     - As above
+   * - dram_stop_recover
+     - DRAM silent for 4,000 cycles while frame n writes and fills, watchdogs at 1,200, H = 64
+     - RD_WDOG and WR_WDOG counted, frames after n match
+   * - slverr_band_fetch
+     - SLVERR on words 2 and 3 of line 24 of buffer A
+     -
+   * - decerr_read
+     - DECERR on word 0 of line 5 of buffer B
+     -
+   * - write_error
+     - SLVERR on word 1 of line 5 of buffer B
+     -
+   * - max_stagger_stalls
+     - s1 = 16, s2 = 32, two late exposure-2 lines per frame, output ready 60% with stalls, DRAM ready 40 to 50%
+     - POOL_FULL and LINE_DROP zero
+   * - ramp_full_scale
+     - Noise-free ramp over the full range, 256 x 64
+     -
+   * - saturated_single
+     - Saturated scene with EXPN = 1, then with EXPN = 3
+     -
+   * - crc_short_saturated_long
+     - Bright scene saturating exposure 0, flagged lines on exposure 2
+     -
+   * - flag_near_repair
+     - Flagged lines next to lost and short lines on every exposure
+     -
+   * - restart_scene_cut
+     - COMMAND.restart and a new scene after two frames
+     -
+   * - ratio_mid_frame
+     - RATIO1 written and committed at line 14 of frame 1
+     -
+   * - commit_semantics
+     - Frame-level writes spread over two frame starts without a commit, then the commit
+     - COMMAND reads commit pending only after the commit
+
+Cover points
+------------
+
+The log of each run ends with what the run exercised, and the test list is built so that every item below is hit by at least one test.
+
+- Every fault kind of the table, on every exposure.
+- A frame dropped whole (EV_FRAME_DROP), a frame timeout, a rejected frame start.
+- Frames with and without a reference, and a restart forced by each of W, H, pitch, base, F, RESTART, a read error and a watchdog.
+- 16 read bursts outstanding, an R beat with SLVERR and with DECERR, a B with SLVERR.
+- Output stalls while the pool is deepest (maximum stagger with late lines).
+- Reset with reads and writes outstanding, and an access in the first cycle after reset.
+
+Running
+-------
+
+``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
+
+The build takes about two minutes and the suite about one and a half minutes on two cores.
+
+One test is run by hand with::
+
+  build/sim/obj/Vant_tb_top +TEST=repair_late +SEED=1 +verilator+rand+reset+2
+
+``+TRACE_AXI`` prints every AXI handshake, ``+TRACE_EVENTS`` every change of the model's event counts, and ``+PROGRESS_LIMIT=n`` changes the watchdog.
+
+Results
+-------
+
+The suite was run against the committed RTL with every unit of the main path in place (ingress, concealment and defect correction, merge with the ghost test, delay line, denoiser, reference engine and registers), on the seeds of ``dv/tests/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Runs
+     - Result
+     - Note
+   * - 37 of 39
+     - pass
+     - Every beat, reference word and event counter matches the model
+   * - repair_lost_sof_e2, seed 1
+     - fail
+     - Known failing, see below
+   * - random_faults, seed 1
+     - fail
+     - Known failing, same cause
+
+Both failures come from one case. With the frame start of exposure 2 lost and s1 below 8, the aligner holds every line until exposure 2 is declared missing at C0 = 34. By then 32 exposure-0 lines and 29 exposure-1 lines (s1 = 6) want a slot, so the 61st line finds the pool full. The block pulses EV_POOL_FULL and declares that line missing, as the ingress specification says. The model keeps no slot count, so it expects the line stored. The tags and the concealed pixels of the neighbouring lines then differ. ``repair_lost_sof_e2_wide`` runs the same fault at s1 = 12, where the pool does not fill, and passes.
+
+To show that the checks can fail, we built a copy of the testbench in which the scoreboard flips bit 0 of the first expected pixel of every frame and of the first expected reference word of every frame, and expects one more EV_FRAME_DONE than the model. All 39 runs failed, and every run reported all three mismatches. The port checker fired on a stub top whose ``pready`` followed ``rst_n`` without the reset synchronizer.
+
+Not done yet:
+
+- No coverage database is collected. The cover points above are reached by construction and visible in the logs, not measured.
+- Motion search is not exercised beyond zero motion, and the static defect map is not loaded by any top-level test.
+- The full-width throughput run (W = 3840 at the 4,259-cycle line period) is not in the suite.
+- Each test runs one to three seeds.

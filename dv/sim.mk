@@ -1,0 +1,34 @@
+# TOP-LEVEL SIMULATION
+SIM_DIR ?= build/sim
+ANT_F ?= rtl/ant.f
+SIM_JOBS ?= 4
+TEST_JOBS ?= 2
+MODEL_F ?= dv/model/ant_model_pkg.sv
+
+SIM_SOURCES := $(MODEL_F) dv/tb/ant_tb_if.sv dv/tb/ant_tb_pkg.sv \
+	dv/checkers/ant_top_checker.sv dv/tb/ant_tb_top.sv
+SIM_DEPS := $(wildcard rtl/*/*.v rtl/include/*.vh dv/model/*.sv dv/model/*.svh dv/tb/*.sv \
+	dv/tb/*.svh dv/checkers/*.sv) $(ANT_F)
+SIM_BIN := $(SIM_DIR)/obj/Vant_tb_top
+
+# At -Os gcc spent over 20 minutes on one generated function of the design, so functions are
+# split and the fast path is built at -O1, which builds in about two minutes.
+VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(SIM_JOBS) \
+	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 \
+	--x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	-Irtl/include -Idv/tb -Idv/model \
+	--top-module ant_tb_top -Mdir $(SIM_DIR)/obj -o Vant_tb_top
+
+.PHONY: sim test
+
+sim: $(SIM_BIN)
+
+$(SIM_BIN): $(SIM_DEPS)
+	@mkdir -p $(SIM_DIR)
+	verilator $(VERILATOR_SIM_FLAGS) -f $(ANT_F) $(SIM_SOURCES) > $(SIM_DIR)/build.log 2>&1 || \
+		(tail -40 $(SIM_DIR)/build.log; exit 1)
+
+test: $(SIM_BIN)
+	bash dv/tests/run_tests.sh $(SIM_BIN) $(SIM_DIR)/logs dv/tests/tests.txt \
+		dv/tests/known_failing.txt $(TEST_JOBS)

@@ -1,0 +1,269 @@
+// ONE WORD WRITE AS THE MEMORY SAW IT
+class ant_wr_rec;
+  longint cycle;
+  bit [31:0] addr;
+  bit [255:0] data;  // word after the strobed merge
+  bit [31:0] strb;
+endclass
+
+typedef struct {
+  bit [31:0] lo;
+  bit [31:0] hi;
+  bit [1:0] resp;
+} ant_err_window_t;
+
+// AXI4 DRAM RESPONDER
+// A sparse word memory behind in-order read and write queues, with random latency, random gaps
+// and ready stalls, errors by address, a window in which it answers nothing, and reset with the
+// block. Every strobed write is kept with its cycle for the scoreboard.
+class ant_axi_responder;
+  virtual ant_axi_if vif;
+  virtual ant_sys_if sys;
+  ant_rng rng;
+
+  // KNOBS
+  int lat_min = 100;
+  int lat_max = 400;
+  int b_lat_min = 4;
+  int b_lat_max = 60;
+  int ar_ready_percent = 70;
+  int aw_ready_percent = 70;
+  int w_ready_percent = 80;
+  int r_gap_percent = 20;
+  longint stop_from = -1;
+  longint stop_until = -1;
+  ant_err_window_t rd_err[$];
+  ant_err_window_t wr_err[$];
+
+  // STATE
+  typedef struct {
+    bit [31:0] addr;
+    int len;
+    longint due;
+  } req_t;
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0] strb;
+    bit last;
+  } wbeat_t;
+  typedef struct {
+    longint due;
+    bit [1:0] resp;
+  } bresp_t;
+  req_t rd_q[$];
+  req_t aw_q[$];
+  wbeat_t w_q[$];
+  bresp_t b_q[$];
+  int r_beat;
+  int aw_beat;
+  bit [1:0] aw_resp;
+  bit [255:0] mem[bit [26:0]];
+  ant_wr_rec wr_hist[bit [26:0]][$];
+  ant_wr_rec wr_log[$];
+
+  // STATISTICS
+  longint reads;
+  longint writes;
+  longint read_errors;
+  longint write_errors;
+  longint unwritten_reads;
+  int max_reads_out;
+  bit trace = 0;
+
+  function new(virtual ant_axi_if v, virtual ant_sys_if s, ant_rng r);
+    vif = v;
+    sys = s;
+    rng = r;
+  endfunction
+
+  function void stop_window(longint from, longint upto);
+    stop_from = from;
+    stop_until = upto;
+  endfunction
+
+  static function bit [1:0] lookup(ant_err_window_t w[$], bit [31:0] addr);
+    foreach (w[i]) if (addr >= w[i].lo && addr <= w[i].hi) return w[i].resp;
+    return 2'b00;
+  endfunction
+
+  function bit stopped();
+    return longint'(sys.cycle) >= stop_from && longint'(sys.cycle) < stop_until;
+  endfunction
+
+  function bit idle();
+    return rd_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && b_q.size() == 0;
+  endfunction
+
+  function bit [255:0] read_word(bit [31:0] addr);
+    bit [26:0] a = addr[31:5];
+    if (mem.exists(a)) return mem[a];
+    unwritten_reads++;
+    return {8{ant_scene::mix(addr, 32'h0bad_f00d, 0, 0)}};
+  endfunction
+
+  function void write_word(bit [31:0] addr, bit [255:0] data, bit [31:0] strb);
+    bit [26:0] a = addr[31:5];
+    bit [255:0] old = mem.exists(a) ? mem[a] : '0;
+    ant_wr_rec rec;
+    if (strb == 0) return;
+    for (int i = 0; i < 32; i++) if (strb[i]) old[8*i+:8] = data[8*i+:8];
+    mem[a] = old;
+    rec = new;
+    rec.cycle = longint'(sys.cycle);
+    rec.addr = addr;
+    rec.data = old;
+    rec.strb = strb;
+    wr_hist[a].push_back(rec);
+    wr_log.push_back(rec);
+  endfunction
+
+  // Last write to an address in [from, upto), null if none.
+  function ant_wr_rec written(bit [31:0] addr, longint from, longint upto);
+    bit [26:0] a = addr[31:5];
+    ant_wr_rec found = null;
+    if (!wr_hist.exists(a)) return null;
+    foreach (wr_hist[a][i])
+    if (wr_hist[a][i].cycle >= from && wr_hist[a][i].cycle < upto) found = wr_hist[a][i];
+    return found;
+  endfunction
+
+  function void clear();
+    rd_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    b_q.delete();
+    r_beat = 0;
+    aw_beat = 0;
+    aw_resp = 2'b00;
+  endfunction
+
+  task run();
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bvalid <= 1'b0;
+    vif.rid <= '0;
+    vif.bid <= '0;
+    vif.rdata <= '0;
+    vif.rresp <= '0;
+    vif.rlast <= 1'b0;
+    vif.bresp <= '0;
+    forever begin
+      @(posedge vif.clk);
+      tick();
+    end
+  endtask
+
+  function void tick();
+    longint now = longint'(sys.cycle);
+    bit stop;
+    bit [31:0] addr;
+    bit [1:0] resp;
+    if (!sys.rst_n) begin
+      clear();
+      vif.arready <= 1'b0;
+      vif.awready <= 1'b0;
+      vif.wready <= 1'b0;
+      vif.rvalid <= 1'b0;
+      vif.bvalid <= 1'b0;
+      vif.rlast <= 1'b0;
+      return;
+    end
+    stop = stopped();
+
+    // HANDSHAKES OF THIS EDGE
+    if (vif.arvalid && vif.arready) begin
+      req_t q;
+      q.addr = vif.araddr;
+      q.len = int'(vif.arlen);
+      q.due = now + rng.range(lat_min, lat_max);
+      rd_q.push_back(q);
+      reads++;
+      if (trace) ant_log::info($sformatf("axi: AR %08h len %0d", q.addr, q.len));
+      if (rd_q.size() > max_reads_out) max_reads_out = rd_q.size();
+    end
+    if (vif.rvalid && vif.rready) begin
+      if (r_beat == rd_q[0].len) begin
+        void'(rd_q.pop_front());
+        r_beat = 0;
+      end else begin
+        r_beat++;
+      end
+    end
+    if (vif.awvalid && vif.awready) begin
+      req_t q;
+      q.addr = vif.awaddr;
+      q.len = int'(vif.awlen);
+      q.due = now;
+      aw_q.push_back(q);
+      if (trace) ant_log::info($sformatf("axi: AW %08h len %0d", q.addr, q.len));
+    end
+    if (vif.wvalid && vif.wready) begin
+      w_q.push_back('{vif.wdata, vif.wstrb, vif.wlast});
+      if (trace && vif.wlast) ant_log::info("axi: W last");
+    end
+    if (vif.bvalid && vif.bready) begin
+      if (trace) ant_log::info($sformatf("axi: B %0d", vif.bresp));
+      void'(b_q.pop_front());
+    end
+
+    // WRITE BEATS INTO MEMORY
+    while (aw_q.size() > 0 && w_q.size() > 0) begin
+      wbeat_t w = w_q.pop_front();
+      addr = aw_q[0].addr + 32'(aw_beat * 32);
+      resp = lookup(wr_err, addr);
+      if (resp != 2'b00) begin
+        if (aw_resp == 2'b00) aw_resp = resp;
+      end else begin
+        write_word(addr, w.data, w.strb);
+      end
+      writes++;
+      if (aw_beat == aw_q[0].len) begin
+        bresp_t b;
+        b.due = now + rng.range(b_lat_min, b_lat_max);
+        b.resp = aw_resp;
+        if (aw_resp != 2'b00) write_errors++;
+        b_q.push_back(b);
+        void'(aw_q.pop_front());
+        aw_beat = 0;
+        aw_resp = 2'b00;
+      end else begin
+        aw_beat++;
+      end
+    end
+
+    // READY
+    vif.arready <= !stop && rng.chance(ar_ready_percent);
+    vif.awready <= !stop && rng.chance(aw_ready_percent);
+    vif.wready <= !stop && rng.chance(w_ready_percent);
+
+    // READ DATA
+    if (!(vif.rvalid && !vif.rready)) begin
+      if (!stop && rd_q.size() > 0 && rd_q[0].due <= now && !rng.chance(r_gap_percent)) begin
+        addr = rd_q[0].addr + 32'(r_beat * 32);
+        resp = lookup(rd_err, addr);
+        if (resp != 2'b00) read_errors++;
+        vif.rvalid <= 1'b1;
+        vif.rid <= '0;
+        vif.rdata <= read_word(addr);
+        vif.rresp <= resp;
+        vif.rlast <= (r_beat == rd_q[0].len);
+      end else begin
+        vif.rvalid <= 1'b0;
+        vif.rlast <= 1'b0;
+      end
+    end
+
+    // WRITE RESPONSES
+    if (!(vif.bvalid && !vif.bready)) begin
+      if (!stop && b_q.size() > 0 && b_q[0].due <= now) begin
+        vif.bvalid <= 1'b1;
+        vif.bid <= '0;
+        vif.bresp <= b_q[0].resp;
+      end else begin
+        vif.bvalid <= 1'b0;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,16 @@
+package ant_tb_pkg;
+  import ant_model_pkg::*;
+
+  `include "ant_params.vh"
+  `include "ant_regs.vh"
+  `include "ant_events.vh"
+
+  `include "ant_tb_util.svh"
+  `include "ant_tb_cfg.svh"
+  `include "ant_tb_sensor.svh"
+  `include "ant_tb_axi.svh"
+  `include "ant_tb_apb.svh"
+  `include "ant_tb_scoreboard.svh"
+  `include "ant_tb_env.svh"
+  `include "ant_tb_tests.svh"
+endpackage

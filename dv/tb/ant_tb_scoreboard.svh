@@ -1,0 +1,244 @@
+// SCOREBOARD
+// Output beats are matched in order against the model's frames. Reference writes of frame n are
+// checked once the output of frame n+1 has ended, because frame n's writes all fall between the
+// end of output frame n-1 and the end of output frame n+1.
+class ant_scoreboard;
+  ant_model model;
+  ant_axi_responder axi;
+  ant_out_sink sink;
+
+  ant_out_frame cur;
+  int line;
+  int beat;
+  int cur_errors;
+  int dut_frames;
+  longint frame_end[int];
+  ant_ref_frame ref_pending[$];
+  ant_ref_frame ref_seen[$];
+  longint epoch_start;
+
+  // RESULTS
+  int frames_checked;
+  int frames_data_checked;
+  int frames_restarted;
+  longint beats_checked;
+  int ref_frames_checked;
+  longint words_checked;
+  int frame_errors;
+  int geometry_errors;
+  int ref_errors;
+
+  function new(ant_model m, ant_axi_responder a, ant_out_sink s);
+    model = m;
+    axi = a;
+    sink = s;
+  endfunction
+
+  function void on_reset(longint now);
+    if (cur != null)
+      ant_log::info($sformatf("scoreboard: frame %0d cut by reset at line %0d", cur.number, line));
+    cur = null;
+    sink.beats.delete();
+    sink.frames_started = 0;
+    frame_end.delete();
+    ref_pending.delete();
+    ref_seen.delete();
+    dut_frames = 0;
+    epoch_start = now;
+  endfunction
+
+  function bit pending();
+    return cur != null || model.out_q.size() > 0;
+  endfunction
+
+  function void frame_error(string msg);
+    cur_errors++;
+    if (cur_errors <= 4)
+      ant_log::error($sformatf("frame %0d line %0d beat %0d: %s", cur.number, line, beat, msg));
+  endfunction
+
+  // OUTPUT BEATS
+  function void step(longint now);
+    ant_out_beat b;
+    while (sink.beats.size() > 0) begin
+      if (cur == null) begin
+        if (model.out_q.size() == 0) break;
+        cur = model.out_q.pop_front();
+        line = 0;
+        beat = 0;
+        cur_errors = 0;
+        if (cur.number != dut_frames)
+          ant_log::error($sformatf("expected frame number %0d but the output has started %0d frames",
+                                   cur.number, dut_frames));
+      end
+      b = sink.beats.pop_front();
+      compare(b);
+    end
+    while (model.ref_q.size() > 0) ref_pending.push_back(model.ref_q.pop_front());
+    check_refs(now, 0);
+  endfunction
+
+  function void compare(ant_out_beat b);
+    int beats_per_line = cur.width / 4;
+    bit first = (line == 0 && beat == 0);
+    bit last = (beat == beats_per_line - 1);
+    if (b.user[0] && !first) begin
+      geometry_errors++;
+      frame_error($sformatf("frame start inside the frame, %0d of %0d lines sent", line,
+                            cur.height));
+      frame_done(0);
+      sink.beats.push_front(b);
+      return;
+    end
+    if (!b.user[0] && first) begin
+      geometry_errors++;
+      frame_error("first beat of the frame without tuser[0]");
+    end
+    if (first) dut_frames++;
+    if (b.last != last) begin
+      geometry_errors++;
+      frame_error($sformatf("tlast %0d, expected %0d", b.last, last));
+    end
+    if (!cur.unpredictable) begin
+      for (int k = 0; k < 4; k++)
+      if (b.data[20*k+:20] != cur.pix[line][4*beat+k])
+        frame_error($sformatf("pixel x=%0d: got %05h expected %05h", 4 * beat + k,
+                              b.data[20*k+:20], cur.pix[line][4*beat+k]));
+      if (b.user[3:1] != cur.rep[line])
+        frame_error($sformatf("repaired %03b expected %03b", b.user[3:1], cur.rep[line]));
+      if (b.user[6:4] != cur.unt[line])
+        frame_error($sformatf("untrusted %03b expected %03b", b.user[6:4], cur.unt[line]));
+      if (b.user[7] != cur.restarted)
+        frame_error($sformatf("restarted %0d expected %0d", b.user[7], cur.restarted));
+    end
+    beats_checked++;
+    if (last) begin
+      beat = 0;
+      line++;
+      if (line == cur.height) begin
+        frame_end[cur.number] = b.cycle;
+        frame_done(1);
+      end
+    end else begin
+      beat++;
+    end
+  endfunction
+
+  function void frame_done(bit whole);
+    frames_checked++;
+    if (!cur.unpredictable) frames_data_checked++;
+    if (cur.restarted) frames_restarted++;
+    if (cur_errors != 0 || !whole) begin
+      frame_errors++;
+      ant_log::error($sformatf("frame %0d (%0dx%0d, restarted %0d): %0d mismatching beats%s",
+                               cur.number, cur.width, cur.height, cur.restarted, cur_errors,
+                               whole ? "" : ", cut short"));
+    end
+    cur = null;
+  endfunction
+
+  // REFERENCE WRITES
+  function bit in_write_error(bit [31:0] addr);
+    return ant_axi_responder::lookup(axi.wr_err, addr) != 2'b00;
+  endfunction
+
+  function void check_refs(longint now, bit final_check);
+    int i = 0;
+    while (i < ref_pending.size()) begin
+      ant_ref_frame r = ref_pending[i];
+      if (frame_end.exists(r.number + 1) || (final_check && frame_end.exists(r.number))) begin
+        check_ref(r, now);
+        ref_seen.push_back(r);
+        ref_pending.delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  function void check_ref(ant_ref_frame r, longint now);
+    longint from = frame_end.exists(r.number - 1) ? frame_end[r.number-1] : epoch_start;
+    longint upto = frame_end.exists(r.number + 1) ? frame_end[r.number+1] + 1 : now;
+    int bad = 0;
+    int missing = 0;
+    ant_wr_rec rec;
+    bit [31:0] addr;
+    if (r.unpredictable) return;
+    for (int y = 0; y < r.height; y++) begin
+      for (int w = 0; w < r.width / 16; w++) begin
+        addr = r.base + 32'(y) * 32'(r.pitch) + 32'(32 * w);
+        if (r.write_error && in_write_error(addr)) continue;
+        rec = axi.written(addr, from, upto);
+        words_checked++;
+        if (rec == null) begin
+          missing++;
+          if (missing + bad <= 3)
+            ant_log::error($sformatf("reference frame %0d line %0d word %0d at %08h never written",
+                                     r.number, y, w, addr));
+        end else if (rec.data != r.words[y][w] || rec.strb != 32'hFFFF_FFFF) begin
+          bad++;
+          if (missing + bad <= 3)
+            ant_log::error($sformatf(
+                "reference frame %0d line %0d word %0d at %08h: got %064h strb %08h expected %064h",
+                r.number, y, w, addr, rec.data, rec.strb, r.words[y][w]));
+        end
+      end
+    end
+    ref_frames_checked++;
+    if (bad + missing != 0) begin
+      ref_errors++;
+      ant_log::error($sformatf("reference frame %0d: %0d words wrong, %0d missing", r.number, bad,
+                               missing));
+    end
+  endfunction
+
+  // Every strobed write of this epoch must land inside the buffer of a frame whose write window
+  // covers it.
+  function void check_stray(longint now);
+    int stray = 0;
+    foreach (axi.wr_log[i]) begin
+      ant_wr_rec rec = axi.wr_log[i];
+      bit owned = 0;
+      if (rec.cycle < epoch_start) continue;
+      foreach (ref_seen[j]) begin
+        ant_ref_frame r = ref_seen[j];
+        longint from = frame_end.exists(r.number - 1) ? frame_end[r.number-1] : epoch_start;
+        longint upto = frame_end.exists(r.number + 1) ? frame_end[r.number+1] + 1 : now;
+        longint lo = longint'(r.base);
+        longint hi = lo + longint'(r.height - 1) * r.pitch + 2 * r.width;
+        if (rec.cycle >= from && rec.cycle < upto && longint'(rec.addr) >= lo &&
+            longint'(rec.addr) < hi)
+          owned = 1;
+      end
+      if (!owned) begin
+        stray++;
+        if (stray <= 3)
+          ant_log::error($sformatf("write at %08h in cycle %0d belongs to no frame's buffer",
+                                   rec.addr, rec.cycle));
+      end
+    end
+  endfunction
+
+  function void final_check(longint now);
+    if (cur != null) begin
+      geometry_errors++;
+      ant_log::error($sformatf("frame %0d incomplete: %0d of %0d lines, beat %0d", cur.number,
+                               line, cur.height, beat));
+    end
+    if (model.out_q.size() > 0)
+      ant_log::error($sformatf("%0d expected frames never produced, first is frame %0d",
+                               model.out_q.size(), model.out_q[0].number));
+    if (sink.beats.size() > 0)
+      ant_log::error($sformatf("%0d output beats with no expected frame", sink.beats.size()));
+    while (model.ref_q.size() > 0) ref_pending.push_back(model.ref_q.pop_front());
+    check_refs(now, 1);
+    check_stray(now);
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "frames %0d (data %0d, restarted %0d), beats %0d, reference frames %0d, words %0d",
+        frames_checked, frames_data_checked, frames_restarted, beats_checked,
+        ref_frames_checked, words_checked);
+  endfunction
+endclass
