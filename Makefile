@@ -8,6 +8,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 
 export TMPDIR := /tmp
+export OBJCACHE := $(shell command -v ccache 2> /dev/null)
 
 .PHONY: all lint lint-verilator lint-slang elab clean
 
@@ -45,3 +46,14 @@ ci:
 
 regs:
 	python3 scripts/check_regs.py
+
+# MUTANTS
+# A mutant run builds its own copy of the tree and runs the one test named in its row.
+MUTANT_SIM := $(BUILD)/sim/obj/Vant_tb_top
+.PHONY: mutant-test mutants
+mutant-test: $(MUTANT_SIM)
+	$(MUTANT_SIM) +TEST=$(T) +SEED=$(S) +verilator+seed+$(S) +verilator+rand+reset+2 > $(BUILD)/mutant_$(T).log 2>&1; \
+	grep -q "^TEST PASSED" $(BUILD)/mutant_$(T).log && ! grep -qE "%Error|Assertion failed" $(BUILD)/mutant_$(T).log
+
+mutants:
+	python3 scripts/mutants.py run

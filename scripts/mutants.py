@@ -9,7 +9,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "build", "test"]
 
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
@@ -18,7 +18,6 @@ OPERATORS = [
     ("and-or", r"&&", "||"),
     ("or-and", r"\|\|", "&&"),
     ("ge-gt", r">=", ">"),
-    ("le-lt", r"<=(?=\s*[^=])", "<"),
     ("plus-minus", r"(?<=[\w\)\]])\s\+\s(?=[\w\(\{])", " - "),
     ("minus-plus", r"(?<=[\w\)\]])\s-\s(?=[\w\(\{])", " + "),
     ("not-drop", r"!(?=[\w\(])", ""),
@@ -27,7 +26,7 @@ OPERATORS = [
     ("shift-dir", r">>", "<<"),
 ]
 
-CONTROL_WORDS = re.compile(r"\b(if|else|case|state|valid|ready|last|sof|eol|sol|eof|cnt|count|ptr|credit|pend|busy|full|empty)\w*", re.I)
+CONTROL_WORDS = re.compile(r"(?:\b|_)(if|else|case|state|valid|ready|last|sof|eol|sol|eof|cnt|count|ptr|credit|pend|busy|full|empty|fire|done|live|we|sel)(?:\b|_)", re.I)
 
 
 def candidate_lines(path):
@@ -36,21 +35,35 @@ def candidate_lines(path):
         for number, text in enumerate(handle, start=1):
             code = text.split("//")[0]
             stripped = code.strip()
+            if "rst_n" in code or re.search(r"\bfor\s*\(", code):
+                continue
             if not stripped or stripped.startswith(("`", "localparam", "parameter", "input", "output", "wire", "reg", "module", "endmodule")):
                 continue
-            if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+            if nested_le(code) >= 0 or any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 out.append((number, text.rstrip("\n")))
     return out
 
 
+def nested_le(code):
+    depth = 0
+    for index, char in enumerate(code):
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth > 0 and code.startswith("<=", index):
+            return index
+    return -1
+
+
 def mutate(text, seed):
-    order = list(OPERATORS)
+    order = list(OPERATORS) + [("le-lt", None, "<")]
     random.Random(seed).shuffle(order)
+    code, sep, comment = text.partition("//")
     for name, pattern, replacement in order:
-        code, sep, comment = text.partition("//")
-        if re.search(pattern, code):
-            new_code = re.sub(pattern, replacement, code, count=1)
-            return name, new_code + sep + comment
+        if pattern is None:
+            index = nested_le(code)
+            if index >= 0:
+                return name, code[:index] + "<" + code[index + 2:] + sep + comment
+        elif re.search(pattern, code):
+            return name, re.sub(pattern, replacement, code, count=1) + sep + comment
     return None, None
 
 
@@ -97,7 +110,7 @@ def draw(args):
             continue
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": number,
                      "kind": kind, "operator": operator, "old": text.strip(), "new": new.strip(),
-                     "test": args.test})
+                     "build": args.build, "test": args.test})
         want[kind] -= 1
         next_id += 1
     save(rows)
@@ -117,37 +130,70 @@ def apply(row, root):
         handle.writelines(lines)
 
 
+def prepare(row):
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    # The committed tree is the one under test, whatever the working copy holds.
+    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
+    apply(row, work)
+    build = subprocess.run(["make", "-C", work, "BUILD=build", row["build"]], capture_output=True, text=True)
+    with open(os.path.join(work, "build.log"), "w") as handle:
+        handle.write(build.stdout + build.stderr)
+    return work, build.returncode == 0
+
+
+def run_test(work, test):
+    result = subprocess.run(["make", "-C", work, "BUILD=build"] + test.split(), capture_output=True, text=True)
+    with open(os.path.join(work, "run.log"), "a") as handle:
+        handle.write(f"== {test}\n" + result.stdout + result.stderr)
+    return result.returncode != 0
+
+
 def run(args):
     rows = [row for row in load() if not args.only or row["id"] in args.only.split(",")]
     killed = survived = 0
     for row in rows:
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        for item in ["rtl", "dv", "Makefile", "scripts", "formal"]:
-            if os.path.isdir(item):
-                shutil.copytree(item, os.path.join(work, item))
-            elif os.path.exists(item):
-                shutil.copy(item, work)
-        apply(row, work)
-        result = subprocess.run(["make", "-C", work, "BUILD=build"] + row["test"].split(),
-                                capture_output=True, text=True)
-        log = os.path.join(work, "run.log")
-        with open(log, "w") as handle:
-            handle.write(result.stdout + result.stderr)
-        built = "MUTANT-BUILD-FAIL" not in result.stdout and "%Error" not in result.stdout + result.stderr
-        if result.returncode != 0 and built:
-            verdict = "killed"
-            killed += 1
-        elif result.returncode != 0:
+        work, built = prepare(row)
+        if not built:
             verdict = "build-error"
             survived += 1
+        elif not row["test"]:
+            verdict = "no-test"
+            survived += 1
+        elif run_test(work, row["test"]):
+            verdict = "killed"
+            killed += 1
         else:
             verdict = "survived"
             survived += 1
-        print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})")
+        print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})", flush=True)
     print(f"{killed} passed, {survived} failed")
     return 0 if survived == 0 else 1
+
+
+def explore(args):
+    rows = load()
+    tests = []
+    with open(args.tests) as handle:
+        for text in handle:
+            words = text.split()
+            if words and not words[0].startswith("#"):
+                tests.append(f"mutant-test T={words[0]} S={words[1]}")
+    for row in rows:
+        if row["test"] or (args.only and row["id"] not in args.only.split(",")):
+            continue
+        work, built = prepare(row)
+        if not built:
+            print(f"{row['id']} build-error", flush=True)
+            continue
+        for test in ([args.first] if args.first else []) + tests:
+            if run_test(work, test):
+                row["test"] = test
+                break
+        print(f"{row['id']} {row['test'] or 'survived all tests'}", flush=True)
+        save(rows)
 
 
 def main():
@@ -158,13 +204,21 @@ def main():
     p_draw.add_argument("--dir", required=True)
     p_draw.add_argument("--count", type=int, required=True)
     p_draw.add_argument("--control", type=int, required=True)
-    p_draw.add_argument("--test", required=True)
+    p_draw.add_argument("--build", default="sim")
+    p_draw.add_argument("--test", default="")
     p_draw.add_argument("--seed-file", default="dv/mutants/seed.txt")
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default="")
+    p_explore = sub.add_parser("explore")
+    p_explore.add_argument("--tests", default="dv/tests/tests.txt")
+    p_explore.add_argument("--first", default="")
+    p_explore.add_argument("--only", default="")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "explore":
+        explore(args)
         return 0
     return run(args)
 
