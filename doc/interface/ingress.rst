@@ -50,7 +50,7 @@ A frame is open from its accepted frame start until its EOF beat transfers. Only
 
 In drop mode the exposure-0 lines, this frame start included, are discarded without a slot and without EV_LINE_DROP. An exposure e > 0 beat with frame start also puts that exposure into drop mode. Lines of an exposure in drop mode are discarded the same way. Lines of an exposure not yet in drop mode still belong to the open frame and follow the normal rules. Drop mode ends at the next exposure-0 frame start, which is handled by the list above.
 
-Every exposure-0 line start while the frame is open and not timed out counts as an exposure-0 line start of the open frame (see the line timer), whether the line is stored, extra or discarded in drop mode.
+Every exposure-0 line start while the frame is open and not timed out counts as an exposure-0 line start of the open frame (see the line timer), whether the line is stored, extra or discarded in drop mode. So in drop mode each exposure-0 line start of the dropped frame advances C0 of the open frame, and the open frame's exposure-0 line with the index it takes is declared missing. The open frame then finishes while the sensor streams on.
 
 Line starts and line ends
 -------------------------
@@ -70,10 +70,28 @@ Exposure 0 is the time base. We keep C0, the number of exposure-0 line starts of
 
 Exposure e > 0 (e < N):
 
-- Its frame start is accepted if C0 <= 16e + 1 in the cycle of the beat (counting a virtual start in that cycle). The line is line 0 and the exposure is started. Otherwise EV_SOF_REJECT and EV_LINE_DROP pulse, the line is dropped, and the exposure stays unstarted for the rest of the frame.
+- Its frame start is accepted if C0 is at most the exposure's window in the cycle of the beat (counting a virtual start in that cycle). The line is line 0, the exposure is started, and its stagger s_e = C0 - 1 is the exposure-0 line index current at its frame start (s_0 = 0). Otherwise EV_SOF_REJECT and EV_LINE_DROP pulse, the line is dropped, and the exposure stays unstarted for the rest of the frame.
 - A second frame start of a started exposure in the same frame is dropped (EV_LINE_DROP) and takes no number.
 - Every other line start of a started exposure takes the next index in order (1, 2, ...), even if the line is then dropped.
 - A line of an unstarted exposure is dropped (EV_LINE_DROP).
+
+The windows follow the sensor's limit of 16 lines between consecutive exposures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Exposure
+     - Frame start accepted while
+     - Unstarted, every line missing once
+   * - 1
+     - C0 <= 17
+     - C0 >= 18
+   * - 2
+     - C0 <= s'_1 + 17
+     - C0 >= s'_1 + 18
+
+Here s'_1 = s_1 if exposure 1's frame start has been accepted in this frame, and 16 otherwise.
 
 Line timer and virtual starts
 -----------------------------
@@ -97,7 +115,9 @@ A lost line therefore leaves the balance at -1 through the following period, who
 
 A line that starts with c = 0 while B < 0 is held: the aligner does not release it before the next exposure-0 line start or a second line start of the same exposure in that period, because its number is not final. Lines of exposure 0 are never held.
 
-Exposure e's line y is also declared missing once exposure 0 has started line y + 16e + 2, that is once C0 >= y + 16e + 3 (backstop). A line numbered y that arrives after that is dropped (EV_LINE_DROP) and takes no slot. An unstarted exposure has every line declared missing once C0 >= 16e + 2.
+A started exposure e > 0 also has its line y declared missing once C0 >= y + s_e + 3 (backstop). The line's period is y + s_e and it may start one period late, so it is declared missing at the start of the period after that, in the same cycle as by the balance rule. A line numbered y that arrives after that is dropped (EV_LINE_DROP) and takes no slot. Unstarted exposures follow the window table above.
+
+Loss detection has two known blind spots. After exposure 0's last line the periods stretch to LTO while the other exposures keep their line period, so their balance runs positive. A line of exposure e lost within the last s_e periods can then go undetected, and the later lines of that exposure shift by one. Likewise, when exposure 0 loses a line within about one period of exposure e's frame start, the virtual start moves the period boundary by up to half a period, and the later lines of exposure e can shift by one. The line geometry is still exact, and the frame carries FAULT, because in both cases a line is declared missing.
 
 Port drops
 ----------
@@ -194,8 +214,9 @@ Timing limits
 The unit takes one beat per clock without gaps, and emits one beat per clock with no bubble between lines of a frame when lines are ready. The limits below keep the pool from dropping lines.
 
 - Line period. Exposure-0 line starts must be at least N x W/4 cycles apart on average, the input's full occupancy. At 3840 pixels and three exposures this is 2,880 cycles, against the 4,259-cycle period at 60 fps.
+- Line order. In each sensor line period exposure 0's line starts first. A line of exposure 1 or 2 that starts before it falls into the previous period.
 - Stagger. Exposure e's line y starts in period y + s_e with s_1 <= 16 and s_2 - s_1 <= 16, at most one period late.
-- Vertical blanking, measured on exposure 0 from the start of line H-1 to the next frame start. It must cover the total stagger, the backstop that closes a frame whose last lines are lost, the release of line H-1 and the drain of the last tile row through the 16-line delay line downstream: more than (16(N-1) + 2) x LTO + 17 x W/4 cycles. With three exposures, W = 3840 and LTO = 6,400 cycles this is 233,920 cycles or 55 line periods of 4,259 cycles (the 60 fps frame has 90). A clean frame closes about 2 + s_2 line periods after exposure-0 line H-1, so a shorter blanking works until a frame's last line is lost, and then the next frame is dropped.
+- Vertical blanking, measured on exposure 0 from the start of line H-1 to the next frame start. It must cover the stagger of the last exposure s_{N-1}, the backstop that closes a frame whose last lines are lost, the release of line H-1 and the drain of the last tile row through the 16-line delay line downstream: more than (s_{N-1} + 2) x LTO + 17 x W/4 cycles. With three exposures at the largest stagger (s_2 = 32), W = 3840 and LTO = 6,400 cycles this is 233,920 cycles or 55 line periods of 4,259 cycles (the 60 fps frame has 90). A clean frame closes about 2 + s_{N-1} line periods after exposure-0 line H-1, so a shorter blanking works until a frame's last line is lost, and then the next frame is dropped.
 - Output back-pressure. At the maximum stagger (16 and 32 lines) the pool holds at most 2·s_2 - s_1 + 3 = 51 lines in steady state plus one late or held line, which leaves 8 slots. The output may be held not ready for up to two line periods without a pool drop. It must then run at full rate until the backlog is gone, which at 3840 x 2160 and 60 fps takes about one line period for every 3.4 line periods of free running. At a stagger of 8 and 16 lines the margin is 29 slots, about nine line periods.
 
 Reset

@@ -1,4 +1,4 @@
-// Bound assertions for ant_ing: output handshake, frame geometry, slot ownership and timeout.
+// Bound assertions for ant_ing: output handshake, frame geometry, slots, stagger and timeout.
 module ant_ing_checker #(
     parameter int SLOTS  = 60,
     parameter int SLOT_W = 6,
@@ -14,6 +14,11 @@ module ant_ing_checker #(
     input logic [        11:0] ing_height,
     input logic                ing_open,
     input logic                ing_tout,
+    input logic [         1:0] ing_expn,
+    input logic [        12:0] ing_c0,
+    input logic [         1:0] ing_started,
+    input logic [        11:0] al_y,
+    input logic [         2:0] al_resolved,
     input logic                ing_al_valid,
     input logic [  SLOT_W-1:0] ing_al_slot,
     input logic [   SLOTS-1:0] pool_valid,
@@ -52,6 +57,50 @@ module ant_ing_checker #(
     else if (!ing_open || !ing_tout) tout_ready_q <= '0;
     else if (dpc_tri_ready || !ing_tri_valid) tout_ready_q <= tout_ready_q + 1'b1;
   end
+
+  // STAGGER SEEN AT THE ACCEPTED FRAME STARTS
+  // A frame start is no exposure-0 line start, so C0 in the first cycle of started is the
+  // count in the cycle of the accepted beat.
+  logic [ 1:0] started_q;
+  logic [12:0] stagger_q [1:2];
+  logic [12:0] stagger   [1:2];
+  logic [12:0] window2;
+  logic [ 2:0] deadline;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      stagger_q <= '{default: '0};
+    end else begin
+      started_q <= ing_started;
+      stagger_q <= stagger;
+    end
+  end
+
+  always_comb begin
+    for (int e = 1; e < 3; e++) begin
+      stagger[e] = ing_started[e-1] && !started_q[e-1] ? ing_c0 - 1'b1 : stagger_q[e];
+    end
+    window2 = (ing_started[0] ? stagger[1] : 13'd16) + 13'd17;
+    deadline[0] = 1'b0;
+    for (int e = 1; e < 3; e++) begin
+      if (ing_started[e-1]) deadline[e] = {1'b0, al_y} + stagger[e] + 13'd3 <= ing_c0;
+      else deadline[e] = ing_c0 > (e == 1 ? 13'd17 : window2);
+    end
+  end
+
+  a_window1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_started[0] && !started_q[0] |-> ing_c0 <= 13'd17);
+  a_window2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_started[1] && !started_q[1] |-> ing_c0 <= window2);
+  a_missing_exp1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_open && ing_expn > 2'd1 && deadline[1] |-> al_resolved[1]);
+  a_missing_exp2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_open && ing_expn > 2'd2 && deadline[2] |-> al_resolved[2]);
 
   // HANDSHAKE
   a_hold_valid :
@@ -123,6 +172,11 @@ bind ant_ing ant_ing_checker #(
     .ing_height   (ing_height),
     .ing_open     (ing_open),
     .ing_tout     (ing_tout),
+    .ing_expn     (ing_expn),
+    .ing_c0       (ing_c0),
+    .ing_started  (ing_started),
+    .al_y         (u_align.y_q),
+    .al_resolved  (u_align.resolved_c),
     .ing_al_valid (ing_al_valid),
     .ing_al_slot  (ing_al_slot),
     .pool_valid   (pool_valid),

@@ -7,8 +7,8 @@ mode prove
 depth 24
 
 [engines]
-giveup: smtbmc --keep-going yices
 count: smtbmc yices
+giveup: smtbmc --keep-going yices
 
 [script]
 count: read_slang -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv

@@ -112,8 +112,36 @@ module ant_ref_fill_formal (
 
   always_comb if (init_q) assume (!rst_n);
 
-  // The subordinate returns R beats only for accepted AR bursts, with RID = ARID = 0.
-  always_comb if (m_axi_rvalid) assume (out_q != 6'd0 && m_axi_rid == 4'd0);
+  // The subordinate returns R beats only for accepted AR bursts, in order, ARLEN + 1 beats each
+  // with RLAST on the last, and RID = ARID = 0.
+  logic [3:0] len_q[16];
+  logic [3:0] len_wr_q;
+  logic [3:0] len_rd_q;
+  logic [3:0] beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_wr_q <= '0;
+      len_rd_q <= '0;
+      beat_q   <= '0;
+    end else begin
+      if (ar_hs) begin
+        len_q[len_wr_q] <= m_axi_arlen[3:0];
+        len_wr_q <= len_wr_q + 1'b1;
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        beat_q <= m_axi_rlast ? 4'd0 : beat_q + 1'b1;
+        if (m_axi_rlast) len_rd_q <= len_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (m_axi_rvalid) begin
+      assume (out_q != 6'd0 && m_axi_rid == 4'd0);
+      assume (m_axi_rlast == (beat_q == len_q[len_rd_q]));
+    end
+  end
 
   // The frame context changes only with the fill start that takes it, as in ant_ref.
   logic [11:0] width_q;
@@ -156,23 +184,23 @@ module ant_ref_fill_formal (
   logic start_q;
   logic giveup_d_q;
   logic failed_d_q;
-  wire giveup = fill_ev_wdog || giveup_q;
-  wire failed = (fill_ev_err && !start_q) || failed_q;
-  wire new_ar = m_axi_arvalid && !ar_held_q;
+  wire  giveup = fill_ev_wdog || giveup_q;
+  wire  failed = (fill_ev_err && !start_q) || failed_q;
+  wire  new_ar = m_axi_arvalid && !ar_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_held_q <= 1'b0;
-      giveup_q  <= 1'b0;
-      failed_q  <= 1'b0;
-      start_q   <= 1'b0;
+      giveup_q <= 1'b0;
+      failed_q <= 1'b0;
+      start_q <= 1'b0;
       giveup_d_q <= 1'b0;
       failed_d_q <= 1'b0;
     end else begin
       ar_held_q <= m_axi_arvalid && !m_axi_arready;
-      giveup_q  <= giveup && !(out_q == 6'd0 && !m_axi_arvalid);
-      failed_q  <= failed && !fill_start;
-      start_q   <= fill_start;
+      giveup_q <= giveup && !(out_q == 6'd0 && !m_axi_arvalid);
+      failed_q <= failed && !fill_start;
+      start_q <= fill_start;
       giveup_d_q <= giveup && m_axi_rvalid;
       failed_d_q <= failed && !fill_start && m_axi_rvalid;
     end
@@ -181,14 +209,14 @@ module ant_ref_fill_formal (
   // PROPERTIES
   always_comb begin
     if (rst_n && !init_q) begin
-      assert (out_q <= 6'd16);
-      assert ({1'b0, fill_rd_count} == out_q);
-      if (m_axi_arvalid) assert (fill_rd_count < 5'd16);
+      a_rd_bound : assert (out_q <= 6'd16);
+      a_rd_ledger : assert ({1'b0, fill_rd_count} == out_q);
+      if (m_axi_arvalid) a_ar_room : assert (fill_rd_count < 5'd16);
 `ifdef REF_GIVEUP
-      if (new_ar) assert (!giveup);
-      if (fill_we) assert (!giveup_d_q);
-      if (new_ar) assert (!failed);
-      if (fill_we) assert (!failed_d_q);
+      if (new_ar) a_no_ar_in_giveup : assert (!giveup);
+      if (fill_we) a_no_fill_in_giveup : assert (!giveup_d_q);
+      if (new_ar) a_no_ar_after_error : assert (!failed);
+      if (fill_we) a_no_fill_after_error : assert (!failed_d_q);
 `endif
     end
   end

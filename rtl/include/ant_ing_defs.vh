@@ -3,10 +3,11 @@
 // NUMBERING
 localparam integer ING_C0_W = ANT_Y_W + 1;  // exposure-0 line starts, saturating
 localparam integer ING_BAL_W = 7;  // signed line balance of exposures 1 and 2
-localparam [ING_C0_W-1:0] ING_WINDOW1 = 13'd17;  // 16e+1, the last C0 taking a frame start
-localparam [ING_C0_W-1:0] ING_WINDOW2 = 13'd33;
-localparam [ING_C0_W-1:0] ING_BACKSTOP1 = 13'd19;  // 16e+3, line y missing at C0 = y + this
-localparam [ING_C0_W-1:0] ING_BACKSTOP2 = 13'd35;
+localparam integer ING_STAG_W = 6;  // stagger offsets of C0, up to 35
+localparam [ING_C0_W-1:0] ING_WINDOW1 = 13'd17;  // last C0 taking exposure 1's frame start
+localparam [ING_STAG_W-1:0] ING_WINDOW2 = 6'd33;  // same for exposure 2, exposure 1 unstarted
+localparam [ING_STAG_W-1:0] ING_WINDOW_STEP = 6'd16;  // window of exposure 2 past C0 of exposure 1
+localparam [ING_STAG_W-1:0] ING_BACKSTOP = 6'd2;  // line 0 missing at C0 = C0 at the start + this
 localparam integer ING_COUNT_W = ANT_BEAT_W;  // beats received, saturating
 
 // LINE TAGS IN THE SLOT TABLE

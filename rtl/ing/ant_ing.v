@@ -48,64 +48,67 @@ module ant_ing (
   input wire dpc_tri_ready;
 
   // PORT TO ALIGNER
-  wire                 ing_open;
-  wire                 ing_open_now;
-  wire                 ing_tout;
-  wire                 ing_par;
-  wire [  ANT_Y_W-1:0] ing_height;
-  wire [          7:0] ing_words;
-  wire [          1:0] ing_expn;
-  wire [ ING_C0_W-1:0] ing_c0;
-  wire [          1:0] ing_started;
-  wire [ ING_C0_W-1:0] ing_next1;
-  wire [ ING_C0_W-1:0] ing_next2;
-  wire                 ing_fault;
-  wire                 al_close;
-  wire [          8:0] ing_ev_port;
-  wire                 al_ev_missing;
+  wire                  ing_open;
+  wire                  ing_open_now;
+  wire                  ing_tout;
+  wire                  ing_par;
+  wire [   ANT_Y_W-1:0] ing_height;
+  wire [           7:0] ing_words;
+  wire [           1:0] ing_expn;
+  wire [  ING_C0_W-1:0] ing_c0;
+  wire [           1:0] ing_started;
+  wire [  ING_C0_W-1:0] ing_next1;
+  wire [  ING_C0_W-1:0] ing_next2;
+  wire [ING_STAG_W-1:0] ing_backstop1;
+  wire [ING_STAG_W-1:0] ing_backstop2;
+  wire [ING_STAG_W-1:0] ing_window2;
+  wire                  ing_fault;
+  wire                  al_close;
+  wire [           8:0] ing_ev_port;
+  wire                  al_ev_missing;
 
   // POOL REQUESTS
-  wire                 pool_free_any;
-  wire [   SLOT_W-1:0] pool_free_slot;
-  wire                 ing_al_valid;
-  wire [   SLOT_W-1:0] ing_al_slot;
-  wire [          1:0] ing_al_exp;
-  wire [         11:0] ing_al_line;
-  wire                 ing_al_hold;
-  wire                 ing_ea_valid;
-  wire [   SLOT_W-1:0] ing_ea_slot;
-  wire [          9:0] ing_ea_count;
-  wire [          1:0] ing_ea_tags;
-  wire                 ing_eb_valid;
-  wire [   SLOT_W-1:0] ing_eb_slot;
-  wire [          9:0] ing_eb_count;
-  wire [          1:0] ing_eb_tags;
-  wire [          1:0] ing_hl_valid;
-  wire [          1:0] ing_hl_set;
-  wire [ 2*SLOT_W-1:0] ing_hl_slot;
-  wire [         23:0] ing_hl_line;
-  wire                 ing_wa_valid;
-  wire [   SLOT_W-1:0] ing_wa_slot;
-  wire [   ADDR_W-1:0] ing_wa_addr;
-  wire [        191:0] ing_wa_data;
-  wire                 ing_wb_valid;
-  wire [   SLOT_W-1:0] ing_wb_slot;
-  wire [   ADDR_W-1:0] ing_wb_addr;
-  wire [        191:0] ing_wb_data;
+  wire                  pool_free_any;
+  wire [    SLOT_W-1:0] pool_free_slot;
+  wire                  ing_al_valid;
+  wire [    SLOT_W-1:0] ing_al_slot;
+  wire [           1:0] ing_al_exp;
+  wire [          11:0] ing_al_line;
+  wire                  ing_al_hold;
+  wire                  ing_ea_valid;
+  wire [    SLOT_W-1:0] ing_ea_slot;
+  wire [           9:0] ing_ea_count;
+  wire [           1:0] ing_ea_tags;
+  wire                  ing_eb_valid;
+  wire [    SLOT_W-1:0] ing_eb_slot;
+  wire [           9:0] ing_eb_count;
+  wire [           1:0] ing_eb_tags;
+  wire [           1:0] ing_hl_valid;
+  wire [           1:0] ing_hl_set;
+  wire [  2*SLOT_W-1:0] ing_hl_slot;
+  wire [          23:0] ing_hl_line;
+  wire                  ing_wa_valid;
+  wire [    SLOT_W-1:0] ing_wa_slot;
+  wire [    ADDR_W-1:0] ing_wa_addr;
+  wire [         191:0] ing_wa_data;
+  wire                  ing_wb_valid;
+  wire [    SLOT_W-1:0] ing_wb_slot;
+  wire [    ADDR_W-1:0] ing_wb_addr;
+  wire [         191:0] ing_wb_data;
 
   // POOL STATE
-  wire [    SLOTS-1:0] pool_valid;
-  wire [  2*SLOTS-1:0] pool_exp;
-  wire [ 12*SLOTS-1:0] pool_line;
-  wire [    SLOTS-1:0] pool_done;
-  wire [    SLOTS-1:0] pool_hold;
-  wire [ 10*SLOTS-1:0] pool_count;
-  wire [  2*SLOTS-1:0] pool_tags;
-  wire [192*SLOTS-1:0] pool_rd_data;
-  wire [    SLOTS-1:0] al_rd_en;
-  wire [   ADDR_W-1:0] al_rd_addr;
-  wire [          2:0] al_fr_valid;
-  wire [ 3*SLOT_W-1:0] al_fr_slot;
+  wire [     SLOTS-1:0] pool_valid;
+  wire [   2*SLOTS-1:0] pool_exp;
+  wire [  12*SLOTS-1:0] pool_line;
+  wire [     SLOTS-1:0] pool_done;
+  wire [     SLOTS-1:0] pool_hold;
+  wire [  10*SLOTS-1:0] pool_count;
+  wire [   2*SLOTS-1:0] pool_tags;
+  wire [ 192*SLOTS-1:0] pool_rd_data;
+  wire [     SLOTS-1:0] al_rd_en;
+  wire [    ADDR_W-1:0] al_rd_addr;
+  wire [           2:0] al_fr_valid;
+  wire [  3*SLOT_W-1:0] al_fr_slot;
 
   ant_ing_port #(
       .SLOT_W(SLOT_W),
@@ -136,6 +139,9 @@ module ant_ing (
       .ing_started   (ing_started),
       .ing_next1     (ing_next1),
       .ing_next2     (ing_next2),
+      .ing_backstop1 (ing_backstop1),
+      .ing_backstop2 (ing_backstop2),
+      .ing_window2   (ing_window2),
       .ing_fault     (ing_fault),
       .al_close      (al_close),
       .pool_free_any (pool_free_any),
@@ -235,6 +241,9 @@ module ant_ing (
       .ing_started  (ing_started),
       .ing_next1    (ing_next1),
       .ing_next2    (ing_next2),
+      .ing_backstop1(ing_backstop1),
+      .ing_backstop2(ing_backstop2),
+      .ing_window2  (ing_window2),
       .ing_fault    (ing_fault),
       .al_close     (al_close),
       .pool_valid   (pool_valid),

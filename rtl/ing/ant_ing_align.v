@@ -13,6 +13,9 @@ module ant_ing_align (
     ing_started,
     ing_next1,
     ing_next2,
+    ing_backstop1,
+    ing_backstop2,
+    ing_window2,
     ing_fault,
     al_close,
     pool_valid,
@@ -60,6 +63,9 @@ module ant_ing_align (
   input wire [1:0] ing_started;
   input wire [ING_C0_W-1:0] ing_next1;
   input wire [ING_C0_W-1:0] ing_next2;
+  input wire [ING_STAG_W-1:0] ing_backstop1;
+  input wire [ING_STAG_W-1:0] ing_backstop2;
+  input wire [ING_STAG_W-1:0] ing_window2;
   input wire ing_fault;
   output wire al_close;
 
@@ -95,9 +101,15 @@ module ant_ing_align (
   reg  [   SLOTS-1:0] match_c    [0:2];
   reg  [         2:0] resolved_c;
   wire [ING_C0_W-1:0] y_wide;
+  wire [ING_C0_W-1:0] limit1;
+  wire [ING_C0_W-1:0] limit2;
+  wire [ING_C0_W-1:0] window2;
   wire                decide;
 
-  assign y_wide = {1'b0, y_q};
+  assign y_wide  = {1'b0, y_q};
+  assign limit1  = y_wide + {{(ING_C0_W - ING_STAG_W) {1'b0}}, ing_backstop1};
+  assign limit2  = y_wide + {{(ING_C0_W - ING_STAG_W) {1'b0}}, ing_backstop2};
+  assign window2 = {{(ING_C0_W - ING_STAG_W) {1'b0}}, ing_window2};
 
   always @(*) begin : lookup_compare
     integer s, e;
@@ -107,10 +119,10 @@ module ant_ing_align (
       end
     end
     resolved_c[0] = ing_tout || y_wide < ing_c0;
-    resolved_c[1] = ing_tout || (ing_started[0] ? (y_wide < ing_next1
-        || y_wide + ING_BACKSTOP1 <= ing_c0) : ing_c0 >= ING_WINDOW1 + 1'b1);
-    resolved_c[2] = ing_tout || (ing_started[1] ? (y_wide < ing_next2
-        || y_wide + ING_BACKSTOP2 <= ing_c0) : ing_c0 >= ING_WINDOW2 + 1'b1);
+    resolved_c[1] = ing_tout || (ing_started[0] ? (y_wide < ing_next1 || limit1 <= ing_c0)
+        : ing_c0 > ING_WINDOW1);
+    resolved_c[2] = ing_tout || (ing_started[1] ? (y_wide < ing_next2 || limit2 <= ing_c0)
+        : ing_c0 > window2);
   end
 
   always @(posedge clk or negedge rst_n) begin : lookup_stage

@@ -38,6 +38,9 @@ module ant_ing_port #(
     output wire [ 1:0] ing_started,
     output wire [12:0] ing_next1,
     output wire [12:0] ing_next2,
+    output wire [ 5:0] ing_backstop1,
+    output wire [ 5:0] ing_backstop2,
+    output wire [ 5:0] ing_window2,
     output wire        ing_fault,
     input  wire        al_close,
 
@@ -125,6 +128,8 @@ module ant_ing_port #(
   // EXPOSURES 1 AND 2, INDEX e-1
   reg        [              1:0] started_q;
   reg        [     ING_C0_W-1:0] next_q        [0:1];
+  reg        [   ING_STAG_W-1:0] backstop_q    [0:1];
+  reg        [   ING_STAG_W-1:0] window2_q;
   reg signed [    ING_BAL_W-1:0] balance_q     [0:1];
   reg        [              1:0] period_cnt_q  [0:1];
   reg        [              1:0] held_q;
@@ -154,6 +159,7 @@ module ant_ing_port #(
   wire                           timeout_fire;
   wire                           boundary;
   wire       [     ING_C0_W-1:0] c0_eff;
+  wire       [   ING_STAG_W-1:0] c0_low;
   wire                           sof0;
   wire                           open_new;
   wire                           frame_drop;
@@ -170,6 +176,7 @@ module ant_ing_port #(
       && line_timer_q == lto_q - 1'b1;
   assign boundary = exp0_start || virtual_start;
   assign c0_eff = (virtual_start && c0_q != {ING_C0_W{1'b1}}) ? c0_q + 1'b1 : c0_q;
+  assign c0_low = c0_eff[ING_STAG_W-1:0];
   assign sof0 = line_start && in_exp_q == 2'd0 && in_sof_q;
   assign open_new = sof0 && !open_q && cfg_en;
   assign frame_drop = sof0 && open_q;
@@ -214,16 +221,20 @@ module ant_ing_port #(
   end
 
   // LINE START DECISION
-  reg                drop_line;
-  reg                silent_line;
-  reg                store_line;
-  reg                sof_reject;
-  reg                sof_accept;
-  reg                numbered;
-  reg [        11:0] start_idx;
-  reg                start_hold;
-  reg [ING_C0_W-1:0] x_idx;
-  reg [ING_C0_W-1:0] x_limit;
+  reg                   drop_line;
+  reg                   silent_line;
+  reg                   store_line;
+  reg                   sof_reject;
+  reg                   sof_accept;
+  reg                   numbered;
+  reg  [          11:0] start_idx;
+  reg                   start_hold;
+  reg  [  ING_C0_W-1:0] x_idx;
+  reg  [  ING_C0_W-1:0] x_limit;
+  reg  [  ING_C0_W-1:0] x_window;
+  wire [ING_STAG_W-1:0] x_backstop;
+
+  assign x_backstop = in_exp_q == 2'd2 ? backstop_q[1] : backstop_q[0];
 
   always @(*) begin
     drop_line   = 1'b0;
@@ -235,7 +246,8 @@ module ant_ing_port #(
     start_idx   = 12'd0;
     start_hold  = 1'b0;
     x_idx       = in_exp_q == 2'd2 ? next_b[1] : next_b[0];
-    x_limit     = x_idx + (in_exp_q == 2'd2 ? ING_BACKSTOP2 : ING_BACKSTOP1);
+    x_limit     = x_idx + {{(ING_C0_W - ING_STAG_W) {1'b0}}, x_backstop};
+    x_window    = in_exp_q == 2'd2 ? {{(ING_C0_W - ING_STAG_W) {1'b0}}, window2_q} : ING_WINDOW1;
     if (line_start) begin
       if (in_exp_q == 2'd3) begin
         drop_line = 1'b1;
@@ -263,7 +275,7 @@ module ant_ing_port #(
       end else if (in_sof_q) begin
         if (started_q[in_exp_q-1]) begin
           drop_line = 1'b1;
-        end else if (c0_eff <= (in_exp_q == 2'd2 ? ING_WINDOW2 : ING_WINDOW1)) begin
+        end else if (c0_eff <= x_window) begin
           sof_accept = 1'b1;
           store_line = 1'b1;
         end else begin
@@ -416,8 +428,10 @@ module ant_ing_port #(
       drop_mode_q   <= 3'd0;
       started_q     <= 2'd0;
       held_q        <= 2'd0;
+      window2_q     <= ING_WINDOW2;
       for (i = 0; i < 2; i = i + 1) begin
         next_q[i]       <= {ING_C0_W{1'b0}};
+        backstop_q[i]   <= {ING_STAG_W{1'b0}};
         balance_q[i]    <= {ING_BAL_W{1'b0}};
         period_cnt_q[i] <= 2'd0;
         held_slot_q[i]  <= {SLOT_W{1'b0}};
@@ -481,6 +495,11 @@ module ant_ing_port #(
       end
 
       // Exposures 1 and 2
+      if (open_new) begin
+        window2_q <= ING_WINDOW2;
+      end else if (sof_accept && in_exp_q == 2'd1) begin
+        window2_q <= c0_low + ING_WINDOW_STEP;
+      end
       for (i = 0; i < 2; i = i + 1) begin
         if (open_new) begin
           started_q[i]    <= 1'b0;
@@ -492,6 +511,7 @@ module ant_ing_port #(
           started_q[i]    <= 1'b1;
           held_q[i]       <= 1'b0;
           next_q[i]       <= {{(ING_C0_W - 1) {1'b0}}, 1'b1};
+          backstop_q[i]   <= c0_low + ING_BACKSTOP;
           balance_q[i]    <= {ING_BAL_W{1'b0}};
           period_cnt_q[i] <= 2'd1;
         end else begin
@@ -561,6 +581,9 @@ module ant_ing_port #(
   assign ing_started   = started_q;
   assign ing_next1     = next_q[0];
   assign ing_next2     = next_q[1];
+  assign ing_backstop1 = backstop_q[0];
+  assign ing_backstop2 = backstop_q[1];
+  assign ing_window2   = window2_q;
   assign ing_fault     = fault_q;
   assign ing_ev_port   = ev_q;
 

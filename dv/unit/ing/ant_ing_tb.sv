@@ -95,6 +95,7 @@ module ant_ing_tb;
   int f_err[3][MAXH + 40];
   bit f_nosof[3];
   int f_stop;  // periods sent, -1 for all
+  int f_stop_exp[3];  // lines sent per exposure, -1 for all
   int f_extra0;
 
   task automatic clear_plan();
@@ -105,8 +106,9 @@ module ant_ing_tb;
       f_notlast[e][y] = 0;
       f_err[e][y] = -1;
     end
-    f_nosof  = '{0, 0, 0};
-    f_stop   = -1;
+    f_nosof = '{0, 0, 0};
+    f_stop = -1;
+    f_stop_exp = '{-1, -1, -1};
     f_extra0 = 0;
   endtask
 
@@ -134,6 +136,7 @@ module ant_ing_tb;
           pend_late[e] = -1;
         end
         if (y < 0 || y >= h + ((e == 0) ? f_extra0 : 0)) continue;
+        if (f_stop_exp[e] >= 0 && y >= f_stop_exp[e]) continue;
         if (f_lost[e][y]) continue;
         if (f_late[e][y]) begin
           pend_late[e] = y;
@@ -152,6 +155,7 @@ module ant_ing_tb;
   bit m_drop[3];
   bit m_started[3];
   int m_next[3], m_bal[3], m_cnt[3];
+  int m_stag  [3];  // exposure-0 line index current at the accepted frame start
   int m_held_y[3];  // held stored line, -1 none
   int m_cur_act, m_cur_exp, m_cur_st, m_cur_y, m_cur_beats, m_cur_flag;
   int m_occ;
@@ -211,8 +215,14 @@ module ant_ing_tb;
     if (y < MAXH && m_st[e][y]) return m_done[e][y] && !m_hold[e][y];
     if (m_tout) return 1;
     if (e == 0) return y < m_c0;
-    if (!m_started[e]) return m_c0 >= 16 * e + 2;
-    return y < m_next[e] || y + 16 * e + 3 <= m_c0;
+    if (!m_started[e]) return m_c0 >= m_window(e) + 1;
+    return y < m_next[e] || y + m_stag[e] + 3 <= m_c0;
+  endfunction
+
+  // Last C0 that takes exposure e's frame start.
+  function automatic int m_window(int e);
+    if (e == 1) return 17;
+    return (m_started[1] ? m_stag[1] : 16) + 17;
   endfunction
 
   function automatic void m_end_line(int t, bit with_last);
@@ -344,8 +354,9 @@ module ant_ing_tb;
         else store = 1;
       end else if (sof) begin
         if (m_started[x]) drop = 1;
-        else if (c0e <= 16 * x + 1) begin
+        else if (c0e <= m_window(x)) begin
           m_started[x] = 1;
+          m_stag[x] = c0e - 1;
           m_next[x] = 1;
           m_bal[x] = 0;
           m_cnt[x] = 1;
@@ -364,7 +375,7 @@ module ant_ing_tb;
         hold = m_cnt[x] == 0 && m_bal[x] < 0;
         m_next[x] = m_next[x] + 1;
         m_cnt[x] = m_cnt[x] < 2 ? m_cnt[x] + 1 : 2;
-        if (idx >= m_h || idx + 16 * x + 3 <= c0e) drop = 1;
+        if (idx >= m_h || idx + m_stag[x] + 3 <= c0e) drop = 1;
         else store = 1;
       end
       if (store && m_occ >= SLOTS) begin
@@ -544,6 +555,8 @@ module ant_ing_tb;
   int order021[3] = '{0, 2, 1};
   int order120[3] = '{1, 2, 0};
   int period = 40;
+  int small_stagger[2] = '{4, 6};
+  int pool_full_seen;
   int blank3 = 40 * 60 + 200;
 
   task automatic start_at_cursor();
@@ -691,6 +704,41 @@ module ant_ing_tb;
     drain();
     cfg_h   = 16;
     ready_p = 0.8;
+
+    // Lost frame start or stopped exposure at a small stagger
+    // The exposure is given up as soon as the stagger seen allows, so the pool never fills.
+    $display("test: small stagger, nothing to wait for");
+    start_at_cursor();
+    pool_full_seen = ev_count[ANT_EV_POOL_FULL];
+    cfg_w = 128;
+    cfg_h = 32;
+    cfg_lto = 150;
+    foreach (small_stagger[i]) begin
+      clear_plan();
+      f_nosof[2] = 1;
+      gen_frame(3, cfg_h, 32, small_stagger[i], 2 * small_stagger[i], 100, order012,
+                (16 * 2 + 4) * cfg_lto + 200);
+    end
+    drain();
+    start_at_cursor();
+    cfg_w   = 32;
+    cfg_h   = 64;
+    cfg_lto = 60;
+    clear_plan();
+    f_stop_exp[2] = 8;
+    gen_frame(3, cfg_h, 8, 2, 4, period, order012, (16 * 2 + 4) * cfg_lto + 200);
+    clear_plan();
+    f_stop_exp[1] = 20;
+    f_stop_exp[2] = 12;
+    gen_frame(3, cfg_h, 8, 3, 6, period, order012, (16 * 2 + 4) * cfg_lto + 200);
+    clear_plan();
+    f_nosof[2] = 1;
+    gen_frame(3, cfg_h, 8, 1, 2, period, order012, (16 * 2 + 4) * cfg_lto + 200);
+    drain();
+    if (ev_count[ANT_EV_POOL_FULL] != pool_full_seen)
+      fail($sformatf(
+           "%0d pool drops at a small stagger", ev_count[ANT_EV_POOL_FULL] - pool_full_seen));
+    cfg_h = 16;
 
     // Reset in mid-frame with the sensor running on
     $display("test: reset in mid-frame");

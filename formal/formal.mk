@@ -1,0 +1,30 @@
+# Formal proofs with SymbiYosys, run from the repository root.
+
+FORMAL_BUILD ?= build/formal
+FORMAL_JOBS ?= 2
+FORMAL_TASK_LIMIT ?= 420
+
+# name, sby file, sby task
+FORMAL_TASKS := \
+	ing_geom:formal/ing/ant_ing.sby:geom \
+	ing_geom_wide:formal/ing/ant_ing.sby:geom_wide \
+	ing_data:formal/ing/ant_ing.sby:data \
+	ing_slots:formal/ing/ant_ing.sby:slots \
+	ing_tout:formal/ing/ant_ing.sby:tout \
+	ing_cover:formal/ing/ant_ing.sby:cover \
+	ref_count:formal/ref/ant_ref_fill.sby:count \
+	ref_giveup:formal/ref/ant_ref_fill.sby:giveup
+
+.PHONY: formal
+
+formal: export TMPDIR := /tmp
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.result
+	@printf '%s\n' $(FORMAL_TASKS) | tr ':' ' ' \
+	  | xargs -P $(FORMAL_JOBS) -L 1 sh -c 'formal/sby_task.sh "$$0" "$$1" "$$2" $(FORMAL_TASK_LIMIT)'; \
+	  status=$$?; \
+	  total=$$(printf '%s\n' $(FORMAL_TASKS) | wc -l); \
+	  passed=$$(cat $(FORMAL_BUILD)/*.result 2>/dev/null | awk '$$3 == "PASS"' | wc -l); \
+	  echo "formal: $$passed of $$total tasks passed"; \
+	  if [ $$status -ne 0 ] || [ $$passed -ne $$total ]; then exit 1; fi
