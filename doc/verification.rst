@@ -14,6 +14,8 @@ Testbench
 
    * - Class
      - Job
+   * - ``ant_scene``
+     - Pixel source. A pixel is a pure function of seed, frame, exposure, line and column, so nothing is stored. Stuck pixels (defects) override it in every frame, and a scene can instead be read from the exposure files of ``dv/accuracy/make_scene.py``.
    * - ``ant_sensor_driver``
      - Plays sensor frames on ``s_axis``. A frame is built line by line into a list of line items, each with the earliest cycle it may start. Lines of one period follow each other with a random gap of 0 to 4 cycles.
    * - ``ant_axi_responder``
@@ -21,9 +23,9 @@ Testbench
    * - ``ant_apb_driver``
      - APB accesses with setup and access phase, waiting on ``pready``.
    * - ``ant_out_sink``
-     - Random ``m_axis_tready`` per cycle, with occasional long stalls.
+     - Random ``m_axis_tready`` per cycle, with occasional long stalls and an optional minimum gap between them.
    * - ``ant_scoreboard``
-     - Compares every output beat and every reference write with the model.
+     - Compares every output beat and every reference write with the model. On request it also keeps the output frames as received.
    * - ``ant_env``
      - One monitor process that samples every port at each clock edge, feeds the model, runs the scoreboard and the progress watchdog.
 
@@ -45,7 +47,7 @@ Stimulus timing
 
 We keep every test inside the timing limits of the ingress specification, except where a test breaks one on purpose.
 
-- Line period LP = W + 32 cycles, so four lines of W/4 beats fit in one period and a late line never spills into the next one. This is above the N x W/4 minimum.
+- Line period LP = W + 32 cycles, so four lines of W/4 beats fit in one period and a late line never spills into the next one. This is above the N x W/4 minimum. ``throughput_4k`` runs at the 4,259-cycle period of the 60 fps frame instead.
 - LINE_TIMEOUT = 1.5 LP and FRAME_TIMEOUT = 16 LP.
 - Stagger s1 and s2 - s1 are drawn from 0 to 16 per frame unless a test fixes them. Exposure 0 always starts its period, because its line starts define the periods. The order of exposures 1 and 2 is drawn per period.
 - Vertical blanking, from the start of exposure-0 line H-1 to the next frame start, is the smallest whole number of periods above (16(N-1) + 2) x LTO + 17 x W/4 cycles, with room for line H-1 starting two lines into its period.
@@ -225,6 +227,21 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - commit_semantics
      - Frame-level writes spread over two frame starts without a commit, then the commit
      - COMMAND reads commit pending only after the commit
+   * - dpc_dynamic_clusters
+     - Dynamic detection at threshold 128 with stuck pixels: a hot pair across tile column 16 and one across tile row 16, clusters of two horizontally, vertically and diagonally (hot and cold), hot and cold defects on the first and last lines and columns and at (1, 1) and (H-2, W-2), defects two lines from a lost exposure-1 line and a flagged exposure-2 line
+     - EV_DPC_DYNAMIC above zero in block and model, EV_DPC_STATIC zero
+   * - dpc_static_map
+     - Map loaded while DPCS_EN is clear and enabled by a commit from frame 1: entries on both sides of a beat boundary, four in one beat, six in one beat with duplicates, the four frame corners, entries beside a lost line, one past the last column and one past the last line. Map writes and a map clear during frames 1 and 3, then DPCS_EN cleared, a second map loaded once both banks are clear and enabled with dynamic detection from frame 5
+     - PSLVERR on every write while a bank holds DPCS_EN and none otherwise, DPC_MAP_COUNT equal to the model's after every step, both DPC counters above zero
+   * - dpc_random
+     - 24 random defects (some in same-color pairs), a random raster map of about 60 entries with duplicates and runs in one beat, random threshold, W and H, four frames with random lost, flagged and short lines, both kinds of correction on
+     - EV_DPC_STATIC above zero
+   * - irq_w1c
+     - IRQ_ENABLE with FRAME_DONE and LINE_MISSING, a clean frame, a frame with a lost line, a frame with nothing enabled
+     - irq low after reset and with no enabled event, rises after frame 0's last output beat and before frame 1 has left when a line is missing, falls two cycles after the W1C of the enabled bit, rises when a pending bit is enabled. IRQ_STATUS equals the set of events the model counted since the last clear
+   * - throughput_4k
+     - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
+     - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
 
 Cover points
 ------------
@@ -237,13 +254,15 @@ The log of each run ends with what the run exercised, and the test list is built
 - 16 read bursts outstanding, an R beat with SLVERR and with DECERR, a B with SLVERR.
 - Output stalls while the pool is deepest (maximum stagger with late lines).
 - Reset with reads and writes outstanding, and an access in the first cycle after reset.
+- Defects in same-color pairs in all three directions, across tile edges, at all four frame edges and next to concealed lines, static map entries at beat boundaries and more than four in one beat, and a map write refused while a shadow bank has DPCS_EN.
+- Full-width lines at full occupancy with 16 reads in flight.
 
 Running
 -------
 
 ``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
 
-The build takes about two minutes and the suite about one and a half minutes on two cores.
+The build takes about two minutes. The suite took 2 minutes 35 seconds on two cores (46 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests.
 
 One test is run by hand with::
 
@@ -251,10 +270,23 @@ One test is run by hand with::
 
 ``+TRACE_AXI`` prints every AXI handshake, ``+TRACE_EVENTS`` every change of the model's event counts, and ``+PROGRESS_LIMIT=n`` changes the watchdog.
 
+Denoising figures
+~~~~~~~~~~~~~~~~~
+
+``make psnr`` writes the two sequences of ``make psnr-scenes`` (static and moving, 128 x 64, eight frames), runs ``denoise_psnr`` on each and then ``dv/accuracy/psnr.py``. The test reads ``scene.txt``, sets the frame-level registers from it and plays the exposure files as the sensor, with random stagger and the usual output and DRAM stalls. Every output beat is still checked against the model. The test writes per frame the merged input, computed by the model's concealment, correction and merge stages on the aligned frames the model keeps, and the block's output as received. The target fails only if the test fails or ``psnr.py`` cannot read the results. A missed PSNR target is printed as a figure.
+
+The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) and ``noise_b`` (b):
+
+- Noise table: every entry of both banks is {b, a}, with gain index 0 on every exposure.
+- Sigma entry i is 65536 / sigma at the merged level p = decompand(1024 i + 512), the middle of the entry's companded range. Sigma is that of the merge's weighted mean at level L = p / 2^F. Exposure e has variance v_e = R_e^2 (a (L / R_e) / 256 + b) and weight w_e = ro_e / v_e, with ro_e the roll-off (1 up to the knee, linear to 0 at saturation, at least FLOOR / 32768 for the shortest exposure). Then sigma = 2^F sqrt(sum(w_e^2 v_e)) / sum(w_e).
+- nd then counts sixteenths of sigma, and alpha entry i serves a difference of i / 4 sigma. Alpha is 240 (so CAP decides) up to 2 sigma, falls linearly to 0 at 3 sigma and stays 0 above.
+
+Every other denoiser register keeps its reset value (CAP 0xC0, OCC 48, spatial weights 4, 2, 1 with shift 4). ``PSNR_ARGS`` passes ``+OCC=n``, ``+CAP=n`` or ``+SPATIAL=hex`` (the TNR_SPATIAL word) to the test.
+
 Results
 -------
 
-The suite was run against the committed RTL with every unit of the main path in place (ingress, concealment and defect correction, merge with the ghost test, delay line, denoiser, reference engine and registers), on the seeds of ``dv/tests/tests.txt``.
+The suite was run with every unit of the main path in place (ingress with its rule for a lost exposure-2 frame start at small stagger, concealment and defect correction, merge with the ghost test, delay line, denoiser, reference engine and registers), on the seeds of ``dv/tests/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -263,23 +295,55 @@ The suite was run against the committed RTL with every unit of the main path in 
    * - Runs
      - Result
      - Note
-   * - 37 of 39
+   * - 46 of 46
      - pass
      - Every beat, reference word and event counter matches the model
-   * - repair_lost_sof_e2, seed 1
-     - fail
-     - Known failing, see below
-   * - random_faults, seed 1
-     - fail
-     - Known failing, same cause
 
-Both failures come from one case. With the frame start of exposure 2 lost and s1 below 8, the aligner holds every line until exposure 2 is declared missing at C0 = 34. By then 32 exposure-0 lines and 29 exposure-1 lines (s1 = 6) want a slot, so the 61st line finds the pool full. The block pulses EV_POOL_FULL and declares that line missing, as the ingress specification says. The model keeps no slot count, so it expects the line stored. The tags and the concealed pixels of the neighbouring lines then differ. ``repair_lost_sof_e2_wide`` runs the same fault at s1 = 12, where the pool does not fill, and passes.
+``repair_lost_sof_e2`` and ``random_faults`` seed 1 failed before, because the model kept no slot count when a lost exposure-2 frame start at s1 below 8 filled the pool. Both pass with the current ingress rule and model, so ``dv/tests/known_failing.txt`` is empty.
 
-To show that the checks can fail, we built a copy of the testbench in which the scoreboard flips bit 0 of the first expected pixel of every frame and of the first expected reference word of every frame, and expects one more EV_FRAME_DONE than the model. All 39 runs failed, and every run reported all three mismatches. The port checker fired on a stub top whose ``pready`` followed ``rst_n`` without the reset synchronizer.
+The defect tests see the corrections they aim at. On seed 1 the block and the model count 68 beats with a dynamic correction in ``dpc_dynamic_clusters``, 46 static and 13 dynamic in ``dpc_static_map``, and 160 static and 95 dynamic in ``dpc_random``.
+
+To show that the checks can fail, we built a copy of the testbench in which the scoreboard flips bit 0 of the first expected pixel of every frame and of the first expected reference word of every frame, and expects one more EV_FRAME_DONE than the model. All 39 runs of the suite as it was then failed, and every run reported all three mismatches. This was not repeated for the defect, interrupt and throughput tests, which use the same scoreboard and counter check. The port checker fired on a stub top whose ``pready`` followed ``rst_n`` without the reset synchronizer.
+
+Throughput
+~~~~~~~~~~
+
+``throughput_4k`` seed 1 sends 276,480 input beats in 795,275 cycles from the first frame start (800,562 cycles in all). The DRAM held 16 read bursts outstanding at its peak, and the output sink was stalled for 70,725 cycles in long stalls. Both frames match the model, and the drop, pool-full and missing-line counters are zero. The run takes 38 seconds of wall time alone on the build host and about 60 seconds inside the suite. We measured it with::
+
+  build/sim/obj/Vant_tb_top +TEST=throughput_4k +SEED=1 +verilator+seed+1 +verilator+rand+reset+2
+
+Denoising
+~~~~~~~~~
+
+``make psnr`` on the default sequences, with the tables derived as above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Settings
+     - Static gain, frame 7
+     - Moving region difference
+     - Targets
+   * - Reset values (OCC 48, spatial 4, 2, 1 >> 4)
+     - -5.75 dB
+     - -25.48 dB
+     - both missed
+   * - ``PSNR_ARGS=+OCC=1023`` (no spatial fallback after frame 0)
+     - +4.25 dB
+     - -0.01 dB
+     - both met
+   * - ``PSNR_ARGS=+SPATIAL=04000010`` (identity kernel)
+     - +4.24 dB
+     - -0.02 dB
+     - both met
+
+Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spatial path decides the result. Frame 0 has no reference and is filtered spatially everywhere, and the 3 x 3 same-color kernel blurs the sequence's ramp, stripes and flat patches by more than the noise it removes (merged error 3,980 rms, spatial 9,860 rms on the merged scale). At the edges of the patches the blurred reference then stays more than 3 sigma away from the current pixel, so those pixels take the spatial path again in every frame. In frame 7 they are 5% of the pixels and 91% of the squared error, while the blended pixels gain 3.9 dB. In the moving region every occluded pixel is filtered spatially, and the texture of the moving block is lost. Where the spatial path is not taken, the recursion meets both targets.
 
 Not done yet:
 
 - No coverage database is collected. The cover points above are reached by construction and visible in the logs, not measured.
-- Motion search is not exercised beyond zero motion, and the static defect map is not loaded by any top-level test.
-- The full-width throughput run (W = 3840 at the 4,259-cycle line period) is not in the suite.
+- Motion search is not exercised beyond zero motion.
+- ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
+- The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
 - Each test runs one to three seeds.

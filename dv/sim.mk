@@ -32,3 +32,27 @@ $(SIM_BIN): $(SIM_DEPS)
 test: $(SIM_BIN)
 	bash dv/tests/run_tests.sh $(SIM_BIN) $(SIM_DIR)/logs dv/tests/tests.txt \
 		dv/tests/known_failing.txt $(TEST_JOBS)
+
+# DENOISING FIGURES
+# Each sequence of make_scene.py runs through the block once. A missed target is printed as a
+# figure, so only a failed test or a sequence psnr.py cannot read stops the target. PSNR_ARGS
+# passes denoiser settings to the test, for example +OCC=1023 or +SPATIAL=04000010.
+PSNR_DIR ?= $(SIM_DIR)/psnr
+PSNR_ARGS ?=
+
+.PHONY: psnr
+
+psnr: $(SIM_BIN) psnr-scenes
+	@for kind in static moving; do \
+	  mkdir -p $(PSNR_DIR)/$$kind; \
+	  $(SIM_BIN) +TEST=denoise_psnr +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	    +SCENE=$(ACC_DIR)/scenes/$$kind +RESULTS=$(PSNR_DIR)/$$kind $(PSNR_ARGS) > $(PSNR_DIR)/$$kind.log 2>&1; \
+	  if ! grep -q "^TEST PASSED" $(PSNR_DIR)/$$kind.log; then \
+	    grep -m3 -E "ERROR|TEST FAILED|%Error" $(PSNR_DIR)/$$kind.log; exit 1; fi; \
+	  $(ACC_PYTHON) dv/accuracy/psnr.py --results $(PSNR_DIR)/$$kind $(ACC_DIR)/scenes/$$kind \
+	    > $(PSNR_DIR)/$$kind.txt 2>&1; \
+	  cat $(PSNR_DIR)/$$kind.txt; \
+	  if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(PSNR_DIR)/$$kind.txt || \
+	    grep -q "cannot read" $(PSNR_DIR)/$$kind.txt; then exit 1; fi; \
+	done
+	@grep -h -E "static gain|moving region" $(PSNR_DIR)/static.txt $(PSNR_DIR)/moving.txt

@@ -19,6 +19,7 @@ class ant_model_ing;
   localparam int OWED = 0;
   localparam int STORED = 1;
   localparam int MISSING = 2;
+  localparam int SLOTS = 60;
 
   // Cycles from the end of a frame's last line to the SOL of its release.
   longint release_latency = 3;
@@ -27,6 +28,8 @@ class ant_model_ing;
   int unsigned frame_count;
   int unsigned ev[18];
   ant_ing_frame done_q[$];
+  int unsigned overflow_q[$];
+  int slots_peak;
 
   // OPEN FRAME
   bit open;
@@ -50,10 +53,22 @@ class ant_model_ing;
   longint eof_cycle;
   longint drop_cycles[$];
   bit started[3];
+  int stagger[3];
   int next_index[3];
   int balance[3];
   int period_count[3];
   ant_ing_line period_lines[3][$];
+
+  // POOL
+  // The model cannot see the output handshake, so slots are freed at the earliest cycle the
+  // released line's EOL beat can transfer. A count past SLOTS marks the frame unpredictable.
+  int slots_used;
+  int slot_lines[];
+  int release_next;
+  longint release_sol;
+  longint free_cycle[$];
+  int free_count[$];
+  bit overflowed;
 
   // STREAM STATE
   bit drop_mode[4];
@@ -68,6 +83,8 @@ class ant_model_ing;
     frame_count = 0;
     for (int i = 0; i < 18; i++) ev[i] = 0;
     done_q.delete();
+    overflow_q.delete();
+    slots_peak = 0;
     open = 0;
     all_final = 0;
     for (int e = 0; e < 4; e++) drop_mode[e] = 0;
@@ -88,7 +105,9 @@ class ant_model_ing;
     if (e < 0 || e > 2 || status[e][y] != OWED) return;
     status[e][y] = state;
     if (cycle > final_cycle[y]) final_cycle[y] = cycle;
+    if (state == STORED) slot_lines[y]++;
     owed--;
+    schedule_release();
     if (owed == 0) finish();
   endfunction
 
@@ -119,6 +138,13 @@ class ant_model_ing;
     drop_cycles.delete();
     final_cycle = new[height];
     foreach (final_cycle[y]) final_cycle[y] = 0;
+    slots_used = 0;
+    slot_lines = new[height];
+    release_next = 0;
+    release_sol = 0;
+    free_cycle.delete();
+    free_count.delete();
+    overflowed = 0;
     for (int e = 0; e < 3; e++) begin
       status[e] = new[height];
       assigned[e] = new[height];
@@ -128,6 +154,7 @@ class ant_model_ing;
       end
       if (e < expn) owed += height;
       started[e] = e == 0;
+      stagger[e] = 0;
       next_index[e] = 1;
       balance[e] = 0;
       period_count[e] = 0;
@@ -147,6 +174,39 @@ class ant_model_ing;
     end
     sol_last = sol;
     eof_cycle = sol + beats - 1;
+  endfunction
+
+  // SLOT ACCOUNTING
+  function void schedule_release();
+    longint beats = longint'(width) / 4;
+    bit final_line;
+    while (release_next < height) begin
+      final_line = 1;
+      for (int e = 0; e < expn; e++) if (status[e][release_next] == OWED) final_line = 0;
+      if (!final_line) break;
+      if (release_next == 0 || final_cycle[release_next] + release_latency > release_sol + beats)
+        release_sol = final_cycle[release_next] + release_latency;
+      else release_sol = release_sol + beats;
+      free_cycle.push_back(release_sol + beats - 1);
+      free_count.push_back(slot_lines[release_next]);
+      release_next++;
+    end
+  endfunction
+
+  function void take_slot(longint cycle);
+    while (free_cycle.size() > 0 && free_cycle[0] <= cycle) begin
+      slots_used -= free_count[0];
+      void'(free_cycle.pop_front());
+      void'(free_count.pop_front());
+    end
+    slots_used++;
+    if (slots_used > slots_peak) slots_peak = slots_used;
+    if (slots_used > SLOTS && !overflowed) begin
+      overflowed = 1;
+      overflow_q.push_back(f.number);
+      $display("[%0t] WARNING: model: line pool overflow in frame %0d at cycle %0d (%0d of %0d %s",
+               $time, f.number, cycle, slots_used, SLOTS, "slots), frame not predicted");
+    end
   endfunction
 
   function void close_frame();
@@ -172,6 +232,9 @@ class ant_model_ing;
     done_q.push_back(f);
     open = 0;
     all_final = 0;
+    slots_used = 0;
+    free_cycle.delete();
+    free_count.delete();
     f = null;
   endfunction
 
@@ -200,13 +263,16 @@ class ant_model_ing;
     commit_line(l, cycle);
   endfunction
 
-  function ant_ing_line new_line(int e, int index, bit stored);
+  function ant_ing_line new_line(longint cycle, int e, int index, bit stored);
     ant_ing_line l = new;
     l.exposure = e;
     l.index = index;
     l.stored = stored;
     l.pix = new[width];
-    if (stored) assigned[e][index] = 1;
+    if (stored) begin
+      assigned[e][index] = 1;
+      take_slot(cycle);
+    end
     return l;
   endfunction
 
@@ -227,8 +293,10 @@ class ant_model_ing;
         for (int y = k; y < renumbered; y++) declare_missing(e, y, cycle);
         l.index = renumbered;
         if (l.stored) begin
-          if (status[e][renumbered] != OWED || assigned[e][renumbered]) l.stored = 0;
-          else assigned[e][renumbered] = 1;
+          if (status[e][renumbered] != OWED || assigned[e][renumbered]) begin
+            l.stored = 0;
+            slots_used--;
+          end else assigned[e][renumbered] = 1;
         end
         next_index[e] = renumbered + 1;
         balance[e] = 0;
@@ -245,11 +313,17 @@ class ant_model_ing;
     end
   endfunction
 
+  // Exposure 2's window counts from exposure 1's stagger, or from 16 while exposure 1 is unstarted.
+  function int stagger_limit(int e);
+    if (e == 1 || !started[1]) return 16 * e;
+    return stagger[1] + 16;
+  endfunction
+
   function void backstop(longint cycle);
     for (int e = 1; e < expn; e++) begin
       if (started[e]) begin
-        for (int y = 0; y < height && y + 16 * e + 3 <= c0; y++) declare_missing(e, y, cycle);
-      end else if (c0 >= 16 * e + 2) begin
+        for (int y = 0; y < height && y + stagger[e] + 3 <= c0; y++) declare_missing(e, y, cycle);
+      end else if (c0 >= stagger_limit(e) + 2) begin
         for (int y = 0; y < height; y++) declare_missing(e, y, cycle);
       end
     end
@@ -317,7 +391,7 @@ class ant_model_ing;
     int index;
     if (e == 3) begin
       port_drop(cycle);
-      cur = new_line(e, -1, 0);
+      cur = new_line(cycle, e, -1, 0);
       return;
     end
 
@@ -331,18 +405,18 @@ class ant_model_ing;
           index = start0(cycle, 0);
           declare_missing(0, index, cycle);
         end
-        cur = new_line(e, -1, 0);
+        cur = new_line(cycle, e, -1, 0);
         return;
       end
       for (int i = 0; i < 4; i++) drop_mode[i] = 0;
       next = csr.cfg_next();
       if (!next.en) begin
         port_drop(cycle);
-        cur = new_line(e, -1, 0);
+        cur = new_line(cycle, e, -1, 0);
         return;
       end
       open_frame(cycle);
-      cur = new_line(0, 0, 1);
+      cur = new_line(cycle, 0, 0, 1);
       return;
     end
 
@@ -354,13 +428,13 @@ class ant_model_ing;
         index = start0(cycle, 0);
         declare_missing(0, index, cycle);
       end
-      cur = new_line(e, -1, 0);
+      cur = new_line(cycle, e, -1, 0);
       return;
     end
 
     if (!open || timed_out) begin
       port_drop(cycle);
-      cur = new_line(e, -1, 0);
+      cur = new_line(cycle, e, -1, 0);
       return;
     end
 
@@ -368,42 +442,43 @@ class ant_model_ing;
       index = start0(cycle, 0);
       if (index >= height) begin
         port_drop(cycle);
-        cur = new_line(e, -1, 0);
-      end else cur = new_line(0, index, 1);
+        cur = new_line(cycle, e, -1, 0);
+      end else cur = new_line(cycle, 0, index, 1);
       return;
     end
 
     if (e >= expn) begin
       port_drop(cycle);
-      cur = new_line(e, -1, 0);
+      cur = new_line(cycle, e, -1, 0);
       return;
     end
 
     if (sof) begin
       if (started[e]) begin
         port_drop(cycle);
-        cur = new_line(e, -1, 0);
+        cur = new_line(cycle, e, -1, 0);
         return;
       end
-      if (c0 <= 16 * e + 1) begin
+      if (c0 <= stagger_limit(e) + 1) begin
         started[e] = 1;
+        stagger[e] = c0 - 1;
         balance[e] = 0;
         period_count[e] = 1;
         next_index[e] = 1;
         period_lines[e].delete();
-        cur = new_line(e, 0, 1);
+        cur = new_line(cycle, e, 0, 1);
         period_lines[e].push_back(cur);
         return;
       end
       pulse(ANT_EV_SOF_REJECT);
       port_drop(cycle);
-      cur = new_line(e, -1, 0);
+      cur = new_line(cycle, e, -1, 0);
       return;
     end
 
     if (!started[e]) begin
       port_drop(cycle);
-      cur = new_line(e, -1, 0);
+      cur = new_line(cycle, e, -1, 0);
       return;
     end
 
@@ -412,8 +487,8 @@ class ant_model_ing;
     next_index[e]++;
     if (index >= height || status[e][index] == MISSING || assigned[e][index]) begin
       port_drop(cycle);
-      cur = new_line(e, index, 0);
-    end else cur = new_line(e, index, 1);
+      cur = new_line(cycle, e, index, 0);
+    end else cur = new_line(cycle, e, index, 1);
     cur.held = period_count[e] == 0 && balance[e] < 0;
     foreach (period_lines[e][i])
     if (period_lines[e][i].held) begin

@@ -140,6 +140,14 @@ class ant_model;
       if (ing.ev[i] != 0) count(i, ing.ev[i]);
       ing.ev[i] = 0;
     end
+
+    // The block drops lines of an overflowing pool that the model keeps.
+    while (ing.overflow_q.size() > 0) begin
+      frame_unpredictable(ing.overflow_q.pop_front());
+      cnt_exact[ANT_EV_LINE_DROP] = 0;
+      cnt_exact[ANT_EV_LINE_MISSING] = 0;
+      cnt_exact[ANT_EV_POOL_FULL] = 0;
+    end
     while (ing.done_q.size() > 0) begin
       f = ing.done_q.pop_front();
       process(f);

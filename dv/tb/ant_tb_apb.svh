@@ -74,7 +74,10 @@ class ant_out_sink;
   int ready_percent = 100;
   int stall_permille = 0;  // chance per cycle that a long stall starts
   int stall_max = 200;
+  int stall_gap = 0;  // cycles after a long stall before the next may start
   int stall_left;
+  int since_stall;
+  longint stall_cycles;
   ant_out_beat beats[$];
   longint count;
   longint last_cycle;
@@ -104,11 +107,14 @@ class ant_out_sink;
       end
       if (stall_left > 0) begin
         stall_left--;
+        stall_cycles++;
+        since_stall = 0;
         vif.tready <= 1'b0;
-      end else if (int'(rng.next() % 1000) < stall_permille) begin
+      end else if (since_stall >= stall_gap && int'(rng.next() % 1000) < stall_permille) begin
         stall_left = rng.range(1, stall_max);
         vif.tready <= 1'b0;
       end else begin
+        if (since_stall < stall_gap) since_stall++;
         vif.tready <= rng.chance(ready_percent);
       end
     end

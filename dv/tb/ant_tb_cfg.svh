@@ -27,6 +27,9 @@ class ant_tb_cfg;
   bit sbank = 0;
   bit abank = 0;
   bit tnr_en = 1;
+  bit dpcs_en = 0;
+  bit dpcd_en = 0;
+  int unsigned period = 0;  // line period in cycles, W + 32 when 0
   int unsigned fto;
   int unsigned lto;
   int unsigned ghost_k2 = 'h900;
@@ -100,6 +103,7 @@ class ant_tb_cfg;
 
   // Four lines of W/4 beats and a gap fit in one period, so a late line never slips.
   function int unsigned line_period();
+    if (period != 0) return period;
     return width + 32;
   endfunction
 
@@ -127,6 +131,9 @@ class ant_tb_cfg;
     c.sbank = sbank;
     c.abank = abank;
     c.tnr_en = tnr_en;
+    c.dpcs_en = dpcs_en;
+    c.dpcd_en = dpcd_en;
+    c.period = period;
     c.fto = fto;
     c.lto = lto;
     c.ghost_k2 = ghost_k2;
@@ -149,6 +156,8 @@ class ant_tb_cfg;
     v[6] = sbank;
     v[7] = abank;
     v[8] = tnr_en;
+    v[11] = dpcs_en;
+    v[12] = dpcd_en;
     return v;
   endfunction
 

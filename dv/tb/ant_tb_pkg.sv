@@ -13,4 +13,7 @@ package ant_tb_pkg;
   `include "ant_tb_scoreboard.svh"
   `include "ant_tb_env.svh"
   `include "ant_tb_tests.svh"
+  `include "ant_tb_tests_dpc.svh"
+  `include "ant_tb_tests_perf.svh"
+  `include "ant_tb_runner.svh"
 endpackage

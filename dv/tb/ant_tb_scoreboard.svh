@@ -17,6 +17,10 @@ class ant_scoreboard;
   ant_ref_frame ref_seen[$];
   longint epoch_start;
 
+  // Output frames as the block sent them, kept when a test asks for them.
+  bit capture;
+  ant_out_frame captured[$];
+
   // RESULTS
   int frames_checked;
   int frames_data_checked;
@@ -95,6 +99,7 @@ class ant_scoreboard;
       frame_error("first beat of the frame without tuser[0]");
     end
     if (first) dut_frames++;
+    if (capture) keep(b, first);
     if (b.last != last) begin
       geometry_errors++;
       frame_error($sformatf("tlast %0d, expected %0d", b.last, last));
@@ -122,6 +127,23 @@ class ant_scoreboard;
     end else begin
       beat++;
     end
+  endfunction
+
+  function void keep(ant_out_beat b, bit first);
+    ant_out_frame k;
+    if (first) begin
+      k = new;
+      k.number = cur.number;
+      k.width = cur.width;
+      k.height = cur.height;
+      k.pix = new[cur.height];
+      foreach (k.pix[y]) k.pix[y] = new[cur.width];
+      captured.push_back(k);
+    end
+    if (captured.size() == 0) return;
+    k = captured[$];
+    if (k.number != cur.number) return;
+    for (int i = 0; i < 4; i++) k.pix[line][4*beat+i] = b.data[20*i+:20];
   endfunction
 
   function void frame_done(bit whole);

@@ -4,7 +4,8 @@ typedef enum int {
   SCENE_RAMP,
   SCENE_SATURATED,
   SCENE_MOVING,
-  SCENE_BRIGHT
+  SCENE_BRIGHT,
+  SCENE_FILE
 } ant_scene_e;
 
 // SCENE
@@ -17,6 +18,9 @@ class ant_scene;
   int noise = 12;
   int width = 128;
   int height = 32;
+  bit [11:0] stuck[bit [31:0]];  // defective pixels by exposure, line and column
+  bit [11:0] file_pixels[][];  // [3 frame + exposure][W y + x]
+  int file_frames;
 
   function new(ant_scene_e k = SCENE_STATIC, bit [31:0] s = 1);
     kind = k;
@@ -30,6 +34,47 @@ class ant_scene;
     black = int'(c.black[0]);
     width = int'(c.width);
     height = int'(c.height);
+  endfunction
+
+  static function bit [31:0] stuck_key(int e, int y, int x);
+    return {4'(e), 12'(y), 16'(x)};
+  endfunction
+
+  // A defect keeps its value in every frame, as a stuck sensor pixel does.
+  function void set_stuck(int e, int y, int x, bit [11:0] value);
+    stuck[stuck_key(e, y, x)] = value;
+  endfunction
+
+  // EXPOSURES FROM FILES
+  // One 12-bit pixel per line in hex, row by row, as make_scene.py writes them.
+  function bit load(string folder, int frames);
+    int fd;
+    int v;
+    string name;
+    kind = SCENE_FILE;
+    file_frames = frames;
+    file_pixels = new[3 * frames];
+    for (int n = 0; n < frames; n++) begin
+      for (int e = 0; e < 3; e++) begin
+        name = $sformatf("%s/exp%0d_%03d.hex", folder, e, n);
+        fd = $fopen(name, "r");
+        if (fd == 0) begin
+          ant_log::error({"cannot open ", name});
+          return 0;
+        end
+        file_pixels[3*n+e] = new[width * height];
+        for (int i = 0; i < width * height; i++) begin
+          if ($fscanf(fd, "%h", v) != 1) begin
+            ant_log::error($sformatf("%s ends after %0d pixels", name, i));
+            $fclose(fd);
+            return 0;
+          end
+          file_pixels[3*n+e][i] = 12'(v);
+        end
+        $fclose(fd);
+      end
+    end
+    return 1;
   endfunction
 
   static function bit [31:0] mix(bit [31:0] a, bit [31:0] b, bit [31:0] c, bit [31:0] d);
@@ -64,6 +109,8 @@ class ant_scene;
     bit [31:0] h = mix(seed, 32'(frame), 32'(e * 65536 + y), 32'(x));
     int v;
     int n;
+    if (stuck.num() > 0 && stuck.exists(stuck_key(e, y, x))) return stuck[stuck_key(e, y, x)];
+    if (kind == SCENE_FILE) return file_pixels[3*(frame%file_frames)+e][y*width+x];
     if (kind == SCENE_NOISE) return h[11:0];
     if (kind == SCENE_SATURATED) return 12'd4095;
     n = (kind == SCENE_RAMP) ? 0 : int'(h % 32'(2 * noise + 1)) - noise;
