@@ -281,7 +281,7 @@ The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) a
 - Sigma entry i is 65536 / sigma at the merged level p = decompand(1024 i + 512), the middle of the entry's companded range. Sigma is that of the merge's weighted mean at level L = p / 2^F. Exposure e has variance v_e = R_e^2 (a (L / R_e) / 256 + b) and weight w_e = ro_e / v_e, with ro_e the roll-off (1 up to the knee, linear to 0 at saturation, at least FLOOR / 32768 for the shortest exposure). Then sigma = 2^F sqrt(sum(w_e^2 v_e)) / sum(w_e).
 - nd then counts sixteenths of sigma, and alpha entry i serves a difference of i / 4 sigma. Alpha is 240 (so CAP decides) up to 2 sigma, falls linearly to 0 at 3 sigma and stays 0 above.
 
-Every other denoiser register keeps its reset value (CAP 0xC0, OCC 48, spatial weights 4, 2, 1 with shift 4). ``PSNR_ARGS`` passes ``+OCC=n``, ``+CAP=n`` or ``+SPATIAL=hex`` (the TNR_SPATIAL word) to the test.
+``make psnr`` sets TNR_OCC to 1023 through its default ``PSNR_ARGS=+OCC=1023``, so that occlusion is left to the alpha table, which falls to zero at 3 sigma. Every other denoiser register keeps its reset value (CAP 0xC0, spatial weights 4, 2, 1 with shift 4). ``PSNR_ARGS`` passes ``+OCC=n``, ``+CAP=n`` or ``+SPATIAL=hex`` (the TNR_SPATIAL word) to the test, and ``PSNR_ARGS=`` runs it at the reset values.
 
 Results
 -------
@@ -325,11 +325,11 @@ Denoising
      - Static gain, frame 7
      - Moving region difference
      - Targets
-   * - Reset values (OCC 48, spatial 4, 2, 1 >> 4)
+   * - ``PSNR_ARGS=`` (reset values, OCC 48, spatial 4, 2, 1 >> 4)
      - -5.75 dB
      - -25.48 dB
      - both missed
-   * - ``PSNR_ARGS=+OCC=1023`` (no spatial fallback after frame 0)
+   * - ``make psnr`` default, ``PSNR_ARGS=+OCC=1023`` (no spatial fallback after frame 0)
      - +4.25 dB
      - -0.01 dB
      - both met

@@ -38,7 +38,7 @@ test: $(SIM_BIN)
 # figure, so only a failed test or a sequence psnr.py cannot read stops the target. PSNR_ARGS
 # passes denoiser settings to the test, for example +OCC=1023 or +SPATIAL=04000010.
 PSNR_DIR ?= $(SIM_DIR)/psnr
-PSNR_ARGS ?=
+PSNR_ARGS ?= +OCC=1023
 
 .PHONY: psnr
 

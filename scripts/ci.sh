@@ -2,7 +2,7 @@
 set -u
 passed=0
 failed=0
-steps=("lint" "elab" "regs" "accuracy" "unit" "test" "formal")
+steps=("lint" "elab" "regs" "accuracy" "unit" "test" "psnr" "formal" "mutants")
 
 for step in "${steps[@]}"; do
   log="build/ci/$step.log"
@@ -15,7 +15,8 @@ for step in "${steps[@]}"; do
   fi
   status=$?
   took=$(( $(date +%s) - start ))
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" \
+    | awk '{p += $1; f += $3} END {if (NR) printf "%d passed, %d failed", p, f}')
   if [ -n "$summary" ]; then
     read -r p _ f _ <<< "$summary"
     passed=$((passed + p))

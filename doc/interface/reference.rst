@@ -141,6 +141,8 @@ Errors and watchdogs
      - EV_B_DEADLINE
      - The frame's writes count as completed, so the next decision can go ahead. Its remaining B responses are discarded. The frame's buffer stays invalid.
 
+A read error or a watchdog expiry takes effect in its own cycle. We decide no read in that cycle, so no AR follows an error beat or appears during a give-up, not even one that would have been decided in the same cycle.
+
 A response that belongs to an abandoned fill or to a frame past its deadline or give-up is accepted and discarded without an event, whatever its RESP. The read and write ledgers are in order, so we know for every beat which case applies. A discarded R beat never reaches the band or ``ref_fill_*``.
 
 With a read give-up pending at a frame's decision the frame restarts, because its fill could not start. With a write give-up pending at a frame's SOF the whole frame is discarded, so the bus is never left with a partly written frame whose earlier bursts are still owed.

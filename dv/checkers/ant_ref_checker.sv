@@ -40,6 +40,9 @@ module ant_ref_checker (
     input logic [ 11:0] ctx_height_q,
     input logic [ 15:0] ctx_pitch_q,
     input logic [  4:0] rd_ledger_count,
+    input logic         fill_start,
+    input logic         fill_ev_err,
+    input logic         fill_ev_wdog,
     input logic [  4:0] wr_live_q,
     input logic [  4:0] wr_stale_q,
     input logic         fill_we,
@@ -153,6 +156,8 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, rd_ledger_count} == rd_out_q);
   ap_r_expected :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> rd_out_q != 6'd0);
+  ap_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> rd_ledger_count < 5'd16);
   ap_wr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, wr_live_q} + {1'b0, wr_stale_q}) <= 6'd16);
 
@@ -173,6 +178,39 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> m_axi_araddr >= ctx_base_rd_q
       && m_axi_araddr < ctx_base_rd_q + {20'd0, ctx_height_q} * {16'd0, ctx_pitch_q});
+
+  // NOTHING NEW AFTER A GIVE-UP OR A READ ERROR
+  // A give-up lasts from the watchdog event until no read is outstanding or offered. A failure
+  // lasts from the error event to the next fill start; an error event in the cycle after a fill
+  // start belongs to the frame before. A band write follows its R beat by one cycle.
+  logic giveup_q;
+  logic failed_q;
+  logic fill_start_q;
+  wire  giveup = fill_ev_wdog || giveup_q;
+  wire  failed = (fill_ev_err && !fill_start_q) || failed_q;
+  wire  new_ar = m_axi_arvalid && !ar_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      giveup_q     <= 1'b0;
+      failed_q     <= 1'b0;
+      fill_start_q <= 1'b0;
+    end else begin
+      giveup_q     <= giveup && !(rd_out_q == 6'd0 && !m_axi_arvalid);
+      failed_q     <= failed && !fill_start;
+      fill_start_q <= fill_start;
+    end
+  end
+
+  ap_no_ar_in_giveup :
+  assert property (@(posedge clk) disable iff (!rst_n) new_ar |-> !giveup);
+  ap_no_fill_in_giveup :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && giveup |=> !fill_we);
+  ap_no_ar_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) new_ar |-> !failed);
+  ap_no_fill_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && failed && !fill_start |=> !fill_we);
 
   // INTERNAL HANDSHAKES AND BANK USE
   ap_dec_stable :
@@ -235,6 +273,9 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .ctx_height_q    (ctx_height_q),
     .ctx_pitch_q     (ctx_pitch_q),
     .rd_ledger_count (fill_rd_count),
+    .fill_start      (ref_fill_start_q),
+    .fill_ev_err     (fill_ev_err),
+    .fill_ev_wdog    (fill_ev_wdog),
     .wr_live_q       (u_wr.wr_live_q),
     .wr_stale_q      (u_wr.wr_stale_q),
     .fill_we         (fill_we),

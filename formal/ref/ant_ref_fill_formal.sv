@@ -213,6 +213,13 @@ module ant_ref_fill_formal (
       a_rd_ledger : assert ({1'b0, fill_rd_count} == out_q);
       if (m_axi_arvalid) a_ar_room : assert (fill_rd_count < 5'd16);
 `ifdef REF_GIVEUP
+      a_giveup_track : assert (giveup == fill_giveup_q);
+      a_failed_track : assert (!failed || fill_failed_q);
+      if (fill_giveup_q || fill_failed_q) begin
+        a_abandon_stale : assert (u_fill.rd_stale_q == fill_rd_count);
+        a_abandon_ar_stale : assert (!m_axi_arvalid || u_fill.fl_ar_stale_q);
+      end
+      if (fill_failed_q) a_failed_stop : assert (!u_fill.fl_run_q);
       if (new_ar) a_no_ar_in_giveup : assert (!giveup);
       if (fill_we) a_no_fill_in_giveup : assert (!giveup_d_q);
       if (new_ar) a_no_ar_after_error : assert (!failed);

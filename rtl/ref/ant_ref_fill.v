@@ -124,7 +124,10 @@ module ant_ref_fill (
   wire fl_line_end = fl_words_left == {3'd0, fl_burst_words};
   wire                       fl_slot_free = (fl_line_q < ANT_BAND_SLOTS[ANT_Y_W-1:0])
       || ({1'b0, fl_line_q} <= {1'b0, fl_done_q} + REF_SLOT_LAG[ANT_Y_W:0]);
-  wire                       fl_ar_go = fl_run_q && !fill_start && !fl_arvalid_q && !fill_giveup_q && fl_slot_free
+  wire fl_abandon;
+  // A burst is not decided in an abandon cycle: it would leave after the error or during the
+  // give-up, and it would not be on the ledger yet to be marked stale.
+  wire                       fl_ar_go = fl_run_q && !fl_abandon && !fl_arvalid_q && !fill_giveup_q && fl_slot_free
       && (fl_count < REF_LEDGER_DEPTH[REF_LEDGER_CNT_W-1:0]) && (fl_burst_words != 5'd0);
   wire fl_ar_hs = fl_arvalid_q && m_axi_arready;
   wire [1:0] fl_sub_next = (fl_sub_q == 2'd2) ? 2'd0 : fl_sub_q + 2'd1;
@@ -291,7 +294,7 @@ module ant_ref_fill (
   // FAILURE AND ABANDON
   wire fl_fail_now = (rd_err && !fill_failed_q)
       || (rd_wdog_fire && fill_use_q && !fill_failed_q && (fl_filled_q != {1'b0, ctx_height}));
-  wire fl_abandon = fill_start || fl_fail_now || rd_wdog_fire;
+  assign fl_abandon = fill_start || fl_fail_now || rd_wdog_fire;
   wire [REF_LEDGER_CNT_W-1:0] rd_count_next = fl_count + {4'd0, fl_ar_hs} - {4'd0, rd_pop};
   wire rd_stale_pop = rd_pop && rd_is_stale;
   wire rd_stale_push = fl_ar_hs && (fl_ar_stale_q || fl_abandon);

@@ -445,6 +445,32 @@ module tb_ref;
     end
   end
 
+  // ABANDON MONITOR
+  // Records, while armed, the first AR handshake, the first error beat, the last cycle a new AR
+  // appeared and the band writes. A hit is a watchdog expiry or a first error in a cycle in which
+  // the fill walk would otherwise have decided its next read.
+  bit ab_on = 0;
+  longint ab_first_ar;
+  longint ab_err_cycle;
+  longint ab_last_new_ar;
+  int ab_fill;
+  int ab_hit;
+  logic ab_ar_held = 0;
+
+  always @(posedge clk) begin
+    ab_ar_held <= arvalid && !arready;
+    if (rst_n && ab_on) begin
+      if (arvalid && !ab_ar_held) ab_last_new_ar = cycle;
+      if (arvalid && arready && ab_first_ar < 0) ab_first_ar = cycle;
+      if (rvalid && rready && rresp[1] && ab_err_cycle < 0) ab_err_cycle = cycle;
+      if (ref_fill_valid) ab_fill++;
+      if ((dut.u_fill.rd_wdog_fire || (dut.u_fill.rd_err && !dut.u_fill.fill_failed_q))
+          && dut.u_fill.fl_run_q && !dut.u_fill.fl_arvalid_q && !dut.u_fill.fill_giveup_q
+          && dut.u_fill.fl_slot_free && dut.u_fill.fl_count < 5'd16)
+        ab_hit++;
+    end
+  end
+
   // REFINE RESPONSES
   typedef struct {
     longint taken;
@@ -663,6 +689,85 @@ module tb_ref;
     check_dram(par, c);
   endtask
 
+  // One frame whose fill is abandoned while the walk keeps deciding reads: either R hangs from
+  // the fill start and the watchdog (limit) expires, or the first R beat carries SLVERR. The
+  // responder takes every AR at once and answers after a fixed latency, so the walk decides a
+  // read every other cycle and the sweep over limit and latency moves the abandon onto such a
+  // cycle. The frame before restarts, so nothing is in flight when the fill starts.
+  task automatic abandon_case(cfg_t c, bit use_wdog, int limit, int latency);
+    cfg_t ct;
+    bit use_ref;
+    int ev_before[6];
+    int rd_buf;
+    longint t0;
+    ct = c;
+    if (use_wdog) ct.rd_wdog = limit;
+    run_frame(c, ct, 0, use_ref);
+    expect_use("frame before the abandoned fill", use_ref, 0);
+
+    ev_before = ev_count;
+    lat_min = latency;
+    lat_max = latency;
+    stall_pct = 0;
+    rd_buf = (frame_no % 2) ? 0 : 1;
+    if (use_wdog) begin
+      hang_r = 1;
+    end else begin
+      rd_err_lo = (rd_buf ? c.base_b : c.base_a);
+      rd_err_hi = rd_err_lo + 32'(c.width * 2 - 1);
+    end
+    cur_fail_line = 0;
+    ab_first_ar = -1;
+    ab_err_cycle = -1;
+    ab_last_new_ar = -1;
+    ab_fill = 0;
+    ab_on = 1;
+    if (use_wdog)
+      fork
+        begin
+          t0 = cycle;
+          while (ev_count[2] == ev_before[2] && cycle - t0 < 20000) @(negedge clk);
+          repeat (30) @(negedge clk);
+          hang_r = 0;
+        end
+      join_none
+    run_frame(ct, c, 0, use_ref);
+    expect_use(
+        use_wdog ? "frame with read watchdog in a read cycle" :
+                   "frame with read error in a read cycle",
+        use_ref, 1);
+    wait (hang_r == 0);
+    while (r_q.size() != 0 || arvalid) @(negedge clk);
+    repeat (10) @(negedge clk);
+    ab_on = 0;
+
+    if (ab_first_ar < 0) fail("abandoned fill issued no read");
+    if (use_wdog) begin
+      if (ev_count[2] - ev_before[2] != 1) fail("EV_RD_WDOG count in a read cycle");
+      // The watchdog expires at the end of cycle first AR + limit, so a read decided then or later
+      // would appear after that cycle.
+      if (ab_last_new_ar > ab_first_ar + limit)
+        fail($sformatf(
+             "AR %0d cycles after the first read, watchdog %0d", ab_last_new_ar - ab_first_ar, limit
+             ));
+    end else begin
+      if (ev_count[0] - ev_before[0] != 1) fail("EV_RD_ERR count in a read cycle");
+      if (ab_err_cycle < 0) fail("no error beat");
+      if (ab_last_new_ar > ab_err_cycle)
+        fail($sformatf("AR %0d cycles after the error beat", ab_last_new_ar - ab_err_cycle));
+    end
+    if (ab_fill != 0) fail($sformatf("%0d band writes in an abandoned fill", ab_fill));
+    if (ref_buf_valid != 2'b00) fail("buffers valid after an abandoned fill");
+
+    hang_r = 0;
+    rd_err_lo = 32'hFFFF_FFFF;
+    rd_err_hi = 0;
+    cur_fail_line = -1;
+    lat_min = 100;
+    lat_max = 400;
+    stall_pct = 20;
+  endtask
+
   task automatic do_reset(int cycles);
     rst_n = 0;
     tnr_wr_valid = 0;
@@ -868,6 +973,27 @@ module tb_ref;
       expect_use("after read watchdog", use_ref, 0);
       run_frame(c, c, 0, use_ref);
       expect_use("recovered after read watchdog", use_ref, 1);
+    end
+
+    // Watchdog expiry and SLVERR in a cycle in which the fill decides its next read.
+    begin
+      cfg_t cs;
+      int   hits;
+      cs = c;
+      cs.width = 48;
+      cs.height = 16;
+      cs.pitch = 512;
+      run_frame(c, cs, 0, use_ref);
+      ab_hit = 0;
+      for (int i = 0; i < 4; i++) abandon_case(cs, 1, 6 + i, 20);
+      hits = ab_hit;
+      $display("[%0d] read watchdog in a read cycle: %0d of 4 frames", cycle, hits);
+      if (hits == 0) fail("no watchdog expiry in a read cycle");
+      ab_hit = 0;
+      for (int i = 0; i < 4; i++) abandon_case(cs, 0, 0, 8 + i);
+      $display("[%0d] read error in a read cycle: %0d of 4 frames", cycle, ab_hit);
+      if (ab_hit == 0) fail("no read error in a read cycle");
+      run_frame(cs, c, 0, use_ref);
     end
 
     // Reset in mid-traffic with bursts outstanding, the responder reset alike.

@@ -1,0 +1,84 @@
+# Anteater-ISP
+
+Anteater-ISP merges three staggered exposures of a 12-bit Bayer sensor into 20-bit linear raw and removes temporal noise with a recursive filter whose reference frame is kept in DRAM. It takes up to 3840 x 2160 at 60 fps, four pixels per clock, on one 575 MHz clock. Every input line is treated as suspect and every reference frame as disposable: the output always has its declared geometry, and the reference is restarted whenever it cannot be vouched for.
+
+```
+ s_axis 48b --> ant_ing --> ant_dpc --> ant_mrg --> ant_me ----------> ant_tnr --> m_axis 80b
+ (no ready)     60-slot     conceal,    noise-      16-line delay,     blend or      |
+                pool,       defect      model       reference          5x5 spatial   | output pixels
+                aligner,    correction  merge,      decision           fallback      v
+                repair                  ghost test     ^                  ^       ant_ref --> m_axi 256b
+                                                       +-- decision ------+ MC    band, compand,
+                                                                                  ping-pong, errors
+ APB --> ant_csr: working set, commit, shadow banks, tables, defect map, counters, interrupt
+```
+
+## Features
+
+- AXI4-Stream input of four 12-bit pixels with no TREADY. TUSER carries frame start, exposure index and a per-line error flag.
+- Ingress repair: lines are numbered per exposure against the stagger actually seen, lost lines are found by time, short lines are padded and untrusted, long lines truncated, extra and stray lines dropped at the port, frames closed on timeout. A frame that starts while the previous one still owes lines is dropped whole.
+- Concealment of untrusted and missing lines from the same-color lines two above and below, static defect map of up to 4,096 entries and dynamic detection that catches same-color pairs.
+- HDR merge with weights from a shot-plus-read noise model per exposure and gain, a saturation-aware roll-off, a clip floor, a ghost test that falls back to one exposure, reciprocals by table plus one Newton step, and 0 to 2 output fraction bits.
+- Temporal blend driven by noise-normalized differences with a recursion cap, and a same-color spatial fallback on occlusion or without a valid reference.
+- Reference frames in DRAM as 16-bit companded raw in two ping-pong buffers, with SLVERR, DECERR, watchdogs and a write-response deadline handled by invalidating the reference. At most 16 reads in flight.
+- APB registers with a commit bit so that a register set takes effect together, shadow banks by frame parity, double-banked tables, saturating error counters and one level interrupt.
+
+The motion search is not built yet: every vector is zero, so the blend runs at zero motion. See the known issues.
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | Verilog-2005 RTL, one folder per unit, include files in `rtl/include`, file list `rtl/ant.f` |
+| `dv/tb`, `dv/tests` | class-based top-level testbench and its test list |
+| `dv/model` | transaction-level model in SystemVerilog classes |
+| `dv/checkers` | bound SystemVerilog checkers |
+| `dv/unit` | unit testbenches of `ant_ing` and `ant_ref` |
+| `dv/accuracy` | NumPy and SciPy scripts for merge accuracy, scenes and PSNR |
+| `dv/mutants` | mutant table |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | elaboration check and synthesis set-up |
+| `sw/ant_regs.h` | register header for software |
+| `doc/` | interface specification, architecture, design review, verification plan |
+
+## Building and testing
+
+The test command is `make ci` (CI runs it through `.ci/run`, which also installs NumPy and SciPy). It runs, in order:
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on `ant_top` |
+| `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
+| `make regs` | checks `sw/ant_regs.h` against the RTL's register include |
+| `make accuracy` | merge accuracy of the model against a float64 merge |
+| `make unit` | unit testbenches of `ant_ing` and `ant_ref` |
+| `make test` | every top-level test on its fixed seeds |
+| `make psnr` | denoising figures on generated scenes |
+| `make formal` | SymbiYosys proofs |
+| `make mutants` | every mutant of the table against its catching test |
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy.
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| Top-level tests | 46 of 46 runs pass, every output beat, reference word and counter against the model | all pass | `make test` |
+| Throughput at W = 3840, 4,259-cycle line period, three exposures, stagger 16 and 32, read latency 100 to 400 cycles | 276,480 input beats, no dropped line or pixel, two frames of 48 lines | no drop | `make test` (`throughput_4k`) |
+| Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
+| Monotonic ramp across every knee | no falling step on 354 ramps | none | `make accuracy` |
+| Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
+| PSNR gain after 8 static frames, TNR_OCC = 1023 | +4.25 dB | at least 4 dB | `make psnr` |
+| PSNR change in the moving region, TNR_OCC = 1023 | -0.01 dB | within 0.5 dB | `make psnr` |
+| Formal proofs | see the known issues | all proven | `make formal` |
+
+## Known issues
+
+- The tile motion search of `ant_me` (binned coarse search, full-resolution refine, motion-compensated vectors) is not built. Vectors are always zero, CTRL.ME_EN has no effect, the refine port of `ant_ref` is idle and the fill stream to `ant_me` is unused.
+- At the reset values of TNR_OCC and TNR_SPATIAL the denoising targets are missed (-5.75 dB static gain, -25.48 dB in the moving region, `make psnr PSNR_ARGS=`), because the default 3 x 3 kernel blurs more than the noise it removes and edge pixels stay on the spatial path.
+- Dynamic detection in `ant_dpc` replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
+- With same-color mirroring at rows 1 and H-2 and columns 1 and W-2 a pixel counts among its own neighbours, so a pair along such a row or column is not detected.
+- Loss detection can misplace a lost line of exposure 1 or 2 within the last s_e periods of a frame, or when exposure 0 loses a line within one period of that exposure's frame start. Geometry stays exact and the frame is flagged.
+- No coverage target is run, so line, branch and cover-point coverage is not measured.
+- `make synth` and `make pnr` have not produced a timing result for the full design.
+- The throughput test covers two 48-line frames, not a full 2,160-line frame.
