@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -122,8 +123,12 @@ def apply(row, root):
     with open(target) as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        raise RuntimeError(f"{row['id']}: line {row['line']} of {row['file']} no longer matches")
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that moved is followed when its text is still unique in the file.
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            raise RuntimeError(f"{row['id']}: line {row['line']} of {row['file']} is gone")
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
@@ -151,35 +156,38 @@ def run_test(work, test):
     return result.returncode != 0
 
 
+def judge(row):
+    work, built = prepare(row)
+    if not built:
+        return "build-error"
+    if not row["test"]:
+        return "no-test"
+    return "killed" if run_test(work, row["test"]) else "survived"
+
+
 def run(args):
     rows = [row for row in load() if not args.only or row["id"] in args.only.split(",")]
-    killed = survived = 0
-    for row in rows:
-        work, built = prepare(row)
-        if not built:
-            verdict = "build-error"
-            survived += 1
-        elif not row["test"]:
-            verdict = "no-test"
-            survived += 1
-        elif run_test(work, row["test"]):
-            verdict = "killed"
-            killed += 1
-        else:
-            verdict = "survived"
-            survived += 1
-        print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})", flush=True)
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(judge, rows))
+    killed = 0
+    for row, verdict in zip(rows, verdicts):
+        killed += verdict == "killed"
+        print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})")
+    print(f"{killed} passed, {len(rows) - killed} failed")
+    return 0 if killed == len(rows) else 1
 
 
 def explore(args):
     rows = load()
+    known = set()
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            known = {text.split()[0] for text in handle if text.strip() and not text.startswith("#")}
     tests = []
     with open(args.tests) as handle:
         for text in handle:
             words = text.split()
-            if words and not words[0].startswith("#"):
+            if words and not words[0].startswith("#") and words[0] not in known:
                 tests.append(f"mutant-test T={words[0]} S={words[1]}")
     for row in rows:
         if row["test"] or (args.only and row["id"] not in args.only.split(",")):
@@ -209,9 +217,11 @@ def main():
     p_draw.add_argument("--seed-file", default="dv/mutants/seed.txt")
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default="")
+    p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     p_explore = sub.add_parser("explore")
     p_explore.add_argument("--tests", default="dv/tests/tests.txt")
     p_explore.add_argument("--first", default="")
+    p_explore.add_argument("--known", default="dv/tests/known_failing.txt")
     p_explore.add_argument("--only", default="")
     args = parser.parse_args()
     if args.command == "draw":
