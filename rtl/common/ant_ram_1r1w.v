@@ -10,20 +10,101 @@ module ant_ram_1r1w #(
     input  wire [ WIDTH-1:0] ram_wdata,
     input  wire              ram_re,
     input  wire [ADDR_W-1:0] ram_raddr,
-    output reg  [ WIDTH-1:0] ram_rdata
+    output wire [ WIDTH-1:0] ram_rdata
 );
 
-  // BEHAVIOURAL ARRAY
-  // A read of the address written in the same cycle returns the old word.
-  reg [WIDTH-1:0] ram_array[0:DEPTH-1];
+  localparam integer MacroDepth = 128;
+  localparam integer MacroWidth = 64;
+  localparam integer MacroAddrW = 7;
+  localparam integer Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam integer Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
 
-  always @(posedge clk) begin
-    if (ram_we) begin
-      ram_array[ram_waddr] <= ram_wdata;
+`ifdef ANT_SYNTH_MACROS
+  localparam integer UseMacro = (DEPTH * WIDTH > 4096) ? 1 : 0;
+`else
+  localparam integer UseMacro = 0;
+`endif
+
+  generate
+    if (UseMacro != 0) begin : g_macro
+      // MACRO TILES
+      // Arrays over 4,096 bits go to fakeregfile_128x64 tiles, in width first and then in depth.
+      // The platform gives the macro timing only. Its simulation model must keep the read
+      // data over cycles without a read, as the behavioural array does.
+      wire    [ADDR_W+MacroAddrW-1:0] waddr_wide;
+      wire    [ADDR_W+MacroAddrW-1:0] raddr_wide;
+      reg     [  Cols*MacroWidth-1:0] wdata_wide;
+      wire    [  Cols*MacroWidth-1:0] row_rdata  [0:Rows-1];
+      reg     [             Rows-1:0] row_read_q;
+      reg     [  Cols*MacroWidth-1:0] rdata_wide;
+      integer                         row_index;
+
+      assign waddr_wide = {{MacroAddrW{1'b0}}, ram_waddr};
+      assign raddr_wide = {{MacroAddrW{1'b0}}, ram_raddr};
+
+      always @(*) begin
+        wdata_wide = {(Cols * MacroWidth) {1'b0}};
+        wdata_wide[WIDTH-1:0] = ram_wdata;
+      end
+
+      genvar row;
+      genvar col;
+      for (row = 0; row < Rows; row = row + 1) begin : g_row
+        wire row_we;
+        wire row_re;
+
+        assign row_we = ram_we && ((waddr_wide >> MacroAddrW) == row);
+        assign row_re = ram_re && ((raddr_wide >> MacroAddrW) == row);
+
+        always @(posedge clk) begin
+          row_read_q[row] <= row_re;
+        end
+
+        for (col = 0; col < Cols; col = col + 1) begin : g_col
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (waddr_wide[MacroAddrW-1:0]),
+              .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (raddr_wide[MacroAddrW-1:0]),
+              .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+
+      // ROW SELECT
+      always @(*) begin
+        rdata_wide = row_rdata[0];
+        if (Rows > 1) begin
+          rdata_wide = {(Cols * MacroWidth) {1'b0}};
+          for (row_index = 0; row_index < Rows; row_index = row_index + 1) begin
+            if (row_read_q[row_index]) begin
+              rdata_wide = rdata_wide | row_rdata[row_index];
+            end
+          end
+        end
+      end
+
+      assign ram_rdata = rdata_wide[WIDTH-1:0];
+    end else begin : g_array
+      // BEHAVIOURAL ARRAY
+      // A read of the address written in the same cycle returns the old word.
+      reg [WIDTH-1:0] ram_array[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (ram_we) begin
+          ram_array[ram_waddr] <= ram_wdata;
+        end
+        if (ram_re) begin
+          rdata_q <= ram_array[ram_raddr];
+        end
+      end
+
+      assign ram_rdata = rdata_q;
     end
-    if (ram_re) begin
-      ram_rdata <= ram_array[ram_raddr];
-    end
-  end
+  endgenerate
 
 endmodule

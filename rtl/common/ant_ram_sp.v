@@ -9,21 +9,96 @@ module ant_ram_sp #(
     input  wire              ram_we,
     input  wire [ADDR_W-1:0] ram_addr,
     input  wire [ WIDTH-1:0] ram_wdata,
-    output reg  [ WIDTH-1:0] ram_rdata
+    output wire [ WIDTH-1:0] ram_rdata
 );
 
-  // BEHAVIOURAL ARRAY
-  // A write leaves the read data unchanged, as the platform macros do.
-  reg [WIDTH-1:0] ram_array[0:DEPTH-1];
+  localparam integer MacroDepth = 256;
+  localparam integer MacroWidth = 256;
+  localparam integer MacroAddrW = 8;
+  localparam integer Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam integer Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
 
-  always @(posedge clk) begin
-    if (ram_en) begin
-      if (ram_we) begin
-        ram_array[ram_addr] <= ram_wdata;
-      end else begin
-        ram_rdata <= ram_array[ram_addr];
+`ifdef ANT_SYNTH_MACROS
+  localparam integer UseMacro = (DEPTH * WIDTH > 4096) ? 1 : 0;
+`else
+  localparam integer UseMacro = 0;
+`endif
+
+  generate
+    if (UseMacro != 0) begin : g_macro
+      // MACRO TILES
+      // Arrays over 4,096 bits go to fakeram7_256x256 tiles, in width first and then in depth.
+      // The platform gives the macro timing only. Its simulation model must keep the read
+      // data over cycles without a read, as the behavioural array does.
+      wire    [ADDR_W+MacroAddrW-1:0] addr_wide;
+      reg     [  Cols*MacroWidth-1:0] wdata_wide;
+      wire    [  Cols*MacroWidth-1:0] row_rdata  [0:Rows-1];
+      reg     [             Rows-1:0] row_read_q;
+      reg     [  Cols*MacroWidth-1:0] rdata_wide;
+      integer                         row_index;
+
+      assign addr_wide = {{MacroAddrW{1'b0}}, ram_addr};
+
+      always @(*) begin
+        wdata_wide = {(Cols * MacroWidth) {1'b0}};
+        wdata_wide[WIDTH-1:0] = ram_wdata;
       end
+
+      genvar row;
+      genvar col;
+      for (row = 0; row < Rows; row = row + 1) begin : g_row
+        wire row_en;
+
+        assign row_en = ram_en && ((addr_wide >> MacroAddrW) == row);
+
+        always @(posedge clk) begin
+          row_read_q[row] <= row_en && !ram_we;
+        end
+
+        for (col = 0; col < Cols; col = col + 1) begin : g_col
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (ram_we),
+              .addr_in(addr_wide[MacroAddrW-1:0]),
+              .wd_in  (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+
+      // ROW SELECT
+      always @(*) begin
+        rdata_wide = row_rdata[0];
+        if (Rows > 1) begin
+          rdata_wide = {(Cols * MacroWidth) {1'b0}};
+          for (row_index = 0; row_index < Rows; row_index = row_index + 1) begin
+            if (row_read_q[row_index]) begin
+              rdata_wide = rdata_wide | row_rdata[row_index];
+            end
+          end
+        end
+      end
+
+      assign ram_rdata = rdata_wide[WIDTH-1:0];
+    end else begin : g_array
+      // BEHAVIOURAL ARRAY
+      // A write leaves the read data unchanged.
+      reg [WIDTH-1:0] ram_array[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (ram_en) begin
+          if (ram_we) begin
+            ram_array[ram_addr] <= ram_wdata;
+          end else begin
+            rdata_q <= ram_array[ram_addr];
+          end
+        end
+      end
+
+      assign ram_rdata = rdata_q;
     end
-  end
+  endgenerate
 
 endmodule

@@ -1,0 +1,36 @@
+export PLATFORM               = asap7
+export DESIGN_NAME            = ant_top
+export DESIGN_NICKNAME        = ant_top
+
+# SOURCES
+ANT_ROOT                     ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+ANT_SRC                      ?= $(ANT_ROOT)
+ANT_RTL_LIST                 := $(shell cat $(ANT_SRC)/rtl/ant.f)
+export VERILOG_FILES          = $(addprefix $(ANT_SRC)/,$(filter-out +%,$(ANT_RTL_LIST)))
+export VERILOG_INCLUDE_DIRS   = $(ANT_SRC)/rtl/include
+export VERILOG_DEFINES        = -D ANT_SYNTH_MACROS
+export SDC_FILE               = $(ANT_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export SYNTH_HIERARCHICAL     = 0
+# slang names each module after its instance, so the units are kept by that name.
+ANT_UNITS                     = ing dpc mrg me tnr ref csr
+export SYNTH_KEEP_MODULES     = $(foreach u,$(ANT_UNITS),ant_$(u)$$ant_top.u_$(u))
+export ADDER_MAP_FILE         =
+
+# MACROS
+ANT_MACROS                    = fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS        = $(foreach m,$(ANT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS        = $(foreach m,$(ANT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY        = fake.*
+
+# CORNERS
+export CORNER                 = WC
+export CORNERS                = WC BC
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export MACRO_PLACE_HALO       = 2 2

@@ -1,0 +1,73 @@
+# LIBRARIES AND NETLIST
+suppress_msg 1212
+foreach lib $::env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SYNTH_RESULTS)/1_2_yosys.v
+link_design $::env(STA_DESIGN)
+read_sdc $::env(SYNTH_RESULTS)/1_2_yosys.sdc
+
+# Resets are not buffered before placement, so only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+# SIZE
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+set macro_cells [get_cells -hierarchical -filter "is_memory == 1" *]
+puts "cells [llength $leaf_cells], macros [llength $macro_cells]"
+set macro_count [dict create]
+foreach cell $macro_cells {
+  dict incr macro_count [get_property $cell ref_name]
+}
+dict for {cell_name count} $macro_count {
+  puts "  $cell_name $count"
+}
+
+# SLACK PER UNIT
+proc instance_of { pin_name } {
+  return [string range $pin_name 0 [expr {[string last / $pin_name] - 1}]]
+}
+
+proc path_depth { path } {
+  set ends [list [instance_of [get_full_name [[$path start_path] pin]]] \
+    [instance_of [get_full_name [$path pin]]]]
+  set cells {}
+  foreach pin [$path pins] {
+    set cell [instance_of [get_full_name $pin]]
+    if { $cell != "" && [lsearch -exact $ends $cell] < 0 } {
+      lappend cells $cell
+    }
+  }
+  return [llength [lsort -unique $cells]]
+}
+
+# Path ends are freed by the next search, so each list is printed at once.
+proc print_paths { args } {
+  set ends [find_timing_paths -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+    -sort_by_slack {*}$args]
+  foreach path_end $ends {
+    set path [$path_end path]
+    puts [format "  %7.1f ps depth %3d %s -> %s" [sta::time_sta_ui [$path_end slack]] \
+      [path_depth $path] [get_full_name [[$path start_path] pin]] [get_full_name [$path pin]]]
+  }
+}
+
+proc report_unit { name endpoints } {
+  puts "$name"
+  print_paths -to $endpoints
+  report_checks -path_delay max -to $endpoints -fields {fanout} > sta_$name.rpt
+}
+
+# A unit synthesized as its own top is reported whole.
+foreach unit {ing dpc mrg me tnr ref csr} {
+  if { [get_cells -quiet u_$unit] != "" } {
+    report_unit $unit [get_cells u_$unit/*]
+  }
+}
+report_unit top [concat [get_cells -filter "is_hierarchical == 0" *] [all_outputs]]
+puts "register to register"
+print_paths -from [all_registers -clock_pins] -to [all_registers -data_pins]
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 20 -endpoint_path_count 1 -fields {fanout} > sta_register.rpt
+puts "failing endpoints [sta::endpoint_violation_count max]"
+report_wns
+report_tns

@@ -1,0 +1,28 @@
+# SYNTHESIS AND TIMING
+FLOW_HOME   ?= /opt/orfs/flow
+SYNTH_DIR   := $(abspath $(BUILD)/synth)
+SYNTH_UNITS := ing dpc mrg me tnr ref csr
+SYNTH_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) ANT_ROOT=$(CURDIR)
+
+# The merge maps with the area script because the speed script runs past an hour on it.
+SYNTH_FLAGS_mrg := ABC_AREA=1
+
+# One top per run: $(1) module, $(2) flow variant, $(3) extra flow settings.
+define synth_run
+	$(SYNTH_FLOW) DESIGN_NAME=$(1) FLOW_VARIANT=$(2) $(3) $(SYNTH_DIR)/results/asap7/ant_top/$(2)/1_2_yosys.v
+	mkdir -p $(SYNTH_DIR)/sta_$(2)
+	set -o pipefail; cd $(SYNTH_DIR)/sta_$(2) && SYNTH_RESULTS=$(SYNTH_DIR)/results/asap7/ant_top/$(2) \
+	  STA_DESIGN=$(1) STA_LIBS="$$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -exit $(CURDIR)/syn/sta.tcl 2>&1 | grep -v '^Warning 1212' | tee sta.log
+	grep "cells$$\|Chip area" $(SYNTH_DIR)/reports/asap7/ant_top/$(2)/synth_stat.txt
+endef
+
+.PHONY: synth synth-units
+
+synth:
+	$(call synth_run,ant_top,base,)
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	$(call synth_run,ant_$*,unit_$*,SYNTH_KEEP_MODULES= $(SYNTH_FLAGS_$*))
