@@ -15,7 +15,7 @@ Testbench
    * - Class
      - Job
    * - ``ant_scene``
-     - Pixel source. A pixel is a pure function of seed, frame, exposure, line and column, so nothing is stored. Stuck pixels (defects) override it in every frame, and a scene can instead be read from the exposure files of ``dv/accuracy/make_scene.py``.
+     - Pixel source. A pixel is a pure function of seed, frame, exposure, line and column, so nothing is stored. Stuck pixels (defects) override it in every frame, and a scene can instead be read from the exposure files of ``dv/accuracy/make_scene.py``. The edge, object and ramp scenes of the merge tests set a level per exposure on the long-exposure scale, with each exposure's own black level.
    * - ``ant_sensor_driver``
      - Plays sensor frames on ``s_axis``. A frame is built line by line into a list of line items, each with the earliest cycle it may start. Lines of one period follow each other with a random gap of 0 to 4 cycles.
    * - ``ant_axi_responder``
@@ -239,6 +239,18 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - irq_w1c
      - IRQ_ENABLE with FRAME_DONE and LINE_MISSING, a clean frame, a frame with a lost line, a frame with nothing enabled
      - irq low after reset and with no enabled event, rises after frame 0's last output beat and before frame 1 has left when a line is missing, falls two cycles after the W1C of the enabled bit, rises when a pending bit is enabled. IRQ_STATUS equals the set of events the model counted since the last clear
+   * - ghost_crc_long
+     - GHOST_EN = 1, a scene dark up to line 11, bright from 12 to 22 and dark below, with a little noise. CRC errors on exposure-0 lines 10 and 21, so their concealment averages a dark and a bright line
+     - In the model's merge of both lines, the concealment error is at least 500 codes and every pixel lies within 10% of it from the mean of the intact exposures
+   * - ghost_motion
+     - A 24 x 10 object, 8 columns right and one line down in each shorter exposure and moving 4 columns a frame, at 2,500 codes and at 10,000 codes (long exposure saturated) in turn. Three frames with GHOST_EN = 1, then three with GHOST_EN = 0
+     - The model's merge of every frame changes with GHOST_EN
+   * - merge_knee_ramp
+     - Noise-free horizontal ramp at W = 256 in groups of four lines, one group from 48 codes below the knee to 16 above saturation of each enabled exposure, one logarithmic group from one code past every saturation. Random ratios, black levels, knees, saturation levels and F. Two frames with three exposures, then two with two, each pair with flagged and lost lines on every exposure and one line flagged on two. GHOST_EN = 1 on odd seeds
+     - At least 256 pixels between knee and saturation on every enabled exposure in every frame. The model's merge is the same with GHOST_EN set and clear
+   * - tables_reset
+     - No table written after reset for frames 0 and 1. Noise bank 0 written in the blanking before frame 2, and noise, sigma and alpha bank 1 during frame 2 while bank 0 is selected. Bank 1 selected by a commit from frame 4
+     - Frames 1 to 5 run with a reference
    * - throughput_4k
      - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
      - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
@@ -262,7 +274,7 @@ Running
 
 ``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
 
-The build takes about two minutes. The suite took 2 minutes 35 seconds on two cores (46 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests.
+The build takes about two minutes. The suite took 3 minutes 4 seconds on two cores (55 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests. ``ANT_F`` and ``RTL_INC`` point the build at another copy of the RTL and its include files.
 
 One test is run by hand with::
 
@@ -286,7 +298,7 @@ The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) a
 Results
 -------
 
-The suite was run with every unit of the main path in place (ingress with its rule for a lost exposure-2 frame start at small stagger, concealment and defect correction, merge with the ghost test, delay line, denoiser, reference engine and registers), on the seeds of ``dv/tests/tests.txt``.
+The suite was run with every unit of the main path in place (ingress with its rule for a lost exposure-2 frame start at small stagger, concealment and defect correction, merge with the ghost test, delay line, denoiser, reference engine and registers), on the seeds of ``dv/tests/tests.txt``. The RTL was the committed tree, exported with ``git archive`` and built through ``ANT_F`` and ``RTL_INC``, because the motion estimator was being reworked in the working tree.
 
 .. list-table::
    :header-rows: 1
@@ -295,11 +307,15 @@ The suite was run with every unit of the main path in place (ingress with its ru
    * - Runs
      - Result
      - Note
-   * - 46 of 46
+   * - 55 of 55
      - pass
      - Every beat, reference word and event counter matches the model
 
 ``repair_lost_sof_e2`` and ``random_faults`` seed 1 failed before, because the model kept no slot count when a lost exposure-2 frame start at s1 below 8 filled the pool. Both pass with the current ingress rule and model, so ``dv/tests/known_failing.txt`` is empty.
+
+The merge tests reach the cases they aim at. In ``ghost_crc_long`` the concealed long exposure sits at about 1,961 codes on both lines, while the intact exposures give about 250 on line 10 and 3,745 on line 21. The model's merge stays within 2% of the concealment error from the intact value, where the bound is 10%. In ``ghost_motion`` the ghost test changes 368 pixels of every frame in the model. ``merge_knee_ramp`` puts 1,457 to 3,095 pixels of every enabled exposure between knee and saturation, and the model never sets a ghost on the ramp, in line with the merge specification.
+
+The merge's roll-off span with the subtraction turned into an addition passed every earlier test. We built it from a copy of the RTL, and ``merge_knee_ramp`` fails on it with seeds 1 and 2, on every frame.
 
 The defect tests see the corrections they aim at. On seed 1 the block and the model count 68 beats with a dynamic correction in ``dpc_dynamic_clusters``, 46 static and 13 dynamic in ``dpc_static_map``, and 160 static and 95 dynamic in ``dpc_random``.
 
@@ -346,4 +362,5 @@ Not done yet:
 - Motion search is not exercised beyond zero motion.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
 - The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
-- Each test runs one to three seeds.
+- Each test runs one to four seeds.
+- ``tables_reset`` shows that the sigma and alpha tables read as zero after reset, since random initial state would otherwise differ from the model. No test reads a table bank while it is written, because that output is undefined.

@@ -4,6 +4,7 @@ ANT_F ?= rtl/ant.f
 SIM_JOBS ?= 4
 TEST_JOBS ?= 2
 MODEL_F ?= dv/model/ant_model_pkg.sv
+RTL_INC ?= rtl/include
 
 SIM_SOURCES := $(MODEL_F) dv/tb/ant_tb_if.sv dv/tb/ant_tb_pkg.sv \
 	dv/checkers/ant_top_checker.sv dv/tb/ant_tb_top.sv
@@ -17,7 +18,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(SIM_J
 	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-	-Irtl/include -Idv/tb -Idv/model \
+	-I$(RTL_INC) -Idv/tb -Idv/model \
 	--top-module ant_tb_top -Mdir $(SIM_DIR)/obj -o Vant_tb_top
 
 .PHONY: sim test

@@ -180,6 +180,22 @@ class ant_runner;
         test_irq_w1c x = new(env);
         t = x;
       end
+      "ghost_crc_long": begin
+        test_ghost_crc_long x = new(env);
+        t = x;
+      end
+      "ghost_motion": begin
+        test_ghost_motion x = new(env);
+        t = x;
+      end
+      "merge_knee_ramp": begin
+        test_merge_knee_ramp x = new(env);
+        t = x;
+      end
+      "tables_reset": begin
+        test_tables_reset x = new(env);
+        t = x;
+      end
       "denoise_psnr": begin
         test_denoise_psnr x = new(env);
         t = x;

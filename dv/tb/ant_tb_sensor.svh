@@ -5,7 +5,10 @@ typedef enum int {
   SCENE_SATURATED,
   SCENE_MOVING,
   SCENE_BRIGHT,
-  SCENE_FILE
+  SCENE_FILE,
+  SCENE_EDGE,
+  SCENE_GHOST,
+  SCENE_HRAMP
 } ant_scene_e;
 
 // SCENE
@@ -22,6 +25,19 @@ class ant_scene;
   bit [11:0] file_pixels[][];  // [3 frame + exposure][W y + x]
   int file_frames;
 
+  // Levels of the edge, object and ramp scenes, in long-exposure codes above black
+  int blacks[3] = '{64, 64, 64};
+  real dark = 200.0;
+  real bright = 3000.0;
+  int edges[$];  // the level flips from line edges[i] + 2 on
+  real object_level = 2500.0;
+  int object_x = 16;
+  int object_y = 6;
+  int object_shift = 8;  // columns the object moves from one exposure to the next
+  real segment_lo[$];
+  real segment_hi[$];
+  bit segment_log[$];
+
   function new(ant_scene_e k = SCENE_STATIC, bit [31:0] s = 1);
     kind = k;
     seed = s;
@@ -32,6 +48,7 @@ class ant_scene;
     ratio[1] = c.ratio(1);
     ratio[2] = c.ratio(2);
     black = int'(c.black[0]);
+    foreach (blacks[e]) blacks[e] = int'(c.black[e]);
     width = int'(c.width);
     height = int'(c.height);
   endfunction
@@ -105,6 +122,35 @@ class ant_scene;
     return l;
   endfunction
 
+  // Long-exposure level of the edge, object and ramp scenes, which may differ by exposure.
+  function real level(int frame, int e, int y, int x);
+    bit high = 0;
+    real t;
+    int segment;
+    int cx;
+    int cy;
+    case (kind)
+      SCENE_EDGE: begin
+        foreach (edges[i]) if (y >= edges[i] + 2) high = !high;
+        return (high ? bright : dark) * (1.0 + real'(x) / real'(2 * width));
+      end
+      SCENE_GHOST: begin
+        cx = object_x + 4 * frame + object_shift * e;
+        cy = object_y + e;
+        if (x >= cx && x < cx + 24 && y >= cy && y < cy + 10) return object_level;
+        return dark * (1.0 + real'(x + 2 * y) / real'(width + 2 * height));
+      end
+      default: begin
+        if (segment_lo.size() == 0) return 0.0;
+        segment = (y / 4) % segment_lo.size();
+        t = (real'(x) + real'(y % 4) / 4.0) / real'(width - 1);
+        if (segment_log[segment])
+          return segment_lo[segment] * $pow(segment_hi[segment] / segment_lo[segment], t);
+        return segment_lo[segment] + (segment_hi[segment] - segment_lo[segment]) * t;
+      end
+    endcase
+  endfunction
+
   function bit [11:0] pixel(int frame, int e, int y, int x);
     bit [31:0] h = mix(seed, 32'(frame), 32'(e * 65536 + y), 32'(x));
     int v;
@@ -113,6 +159,13 @@ class ant_scene;
     if (kind == SCENE_FILE) return file_pixels[3*(frame%file_frames)+e][y*width+x];
     if (kind == SCENE_NOISE) return h[11:0];
     if (kind == SCENE_SATURATED) return 12'd4095;
+    if (kind == SCENE_EDGE || kind == SCENE_GHOST || kind == SCENE_HRAMP) begin
+      n = (kind == SCENE_HRAMP) ? 0 : int'(h % 32'(2 * noise + 1)) - noise;
+      v = blacks[e] + int'(level(frame, e, y, x) / ratio[e]) + n;
+      if (v < 0) v = 0;
+      if (v > 4095) v = 4095;
+      return 12'(v);
+    end
     n = (kind == SCENE_RAMP) ? 0 : int'(h % 32'(2 * noise + 1)) - noise;
     v = black + int'(radiance(frame, y, x) / ratio[e]) + n;
     if (v < 0) v = 0;
