@@ -31,6 +31,7 @@ elab:
 
 # SIMULATION
 -include dv/sim.mk
+-include dv/coverage.mk
 -include dv/unit/unit.mk
 -include formal/formal.mk
 -include syn/synth.mk

@@ -132,6 +132,8 @@ The sections below give each step in the order a beat takes. Each one is exact e
 
 .. include:: interface/merge.rst
 
+.. include:: interface/motion.rst
+
 .. include:: interface/denoise.rst
 
 .. include:: interface/reference.rst

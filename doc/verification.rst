@@ -15,7 +15,7 @@ Testbench
    * - Class
      - Job
    * - ``ant_scene``
-     - Pixel source. A pixel is a pure function of seed, frame, exposure, line and column, so nothing is stored. Stuck pixels (defects) override it in every frame, and a scene can instead be read from the exposure files of ``dv/accuracy/make_scene.py``. The edge, object and ramp scenes of the merge tests set a level per exposure on the long-exposure scale, with each exposure's own black level.
+     - Pixel source. A pixel is a pure function of seed, frame, exposure, line and column, so nothing is stored. Stuck pixels (defects) override it in every frame, and a scene can instead be read from the exposure files of ``dv/accuracy/make_scene.py``. The edge, object and ramp scenes of the merge tests set a level per exposure on the long-exposure scale, with each exposure's own black level. The motion scenes are a random texture of 6 x 6 cells shifted by a set offset per frame, a flat level with noise, and two textured 24 x 20 objects moving over a static texture.
    * - ``ant_sensor_driver``
      - Plays sensor frames on ``s_axis``. A frame is built line by line into a list of line items, each with the earliest cycle it may start. Lines of one period follow each other with a random gap of 0 to 4 cycles.
    * - ``ant_axi_responder``
@@ -116,6 +116,14 @@ Port checker
 - Output geometry: a frame start only at a line start, every line of a frame as long as its first, ``tuser[6:1]`` constant within a line and ``tuser[7]`` within a frame, no beat before the first frame start, and every finished frame's size equal to one of the last four committed FRAME_SIZE values.
 - Reset: no valid and no ready on any port while ``rst_n`` is low and for two edges after it rises, and ``pready`` low while ``rst_n`` is low. The check starts at the second clock edge after power-on, because random initial state gives the internal reset no falling edge at time zero.
 - ``pslverr`` only in an access cycle.
+
+Motion search probes
+~~~~~~~~~~~~~~~~~~~~
+
+The vectors reach the ports only through the denoiser's reference fetch, so the motion tests use textured scenes in which a wrong vector changes the blended pixels, and the scoreboard checks them through the output and the reference writes. ``ant_tb_top`` also watches two signals inside ``ant_me``, for two checks the ports cannot give.
+
+- Cycles with ``me_rf_req_valid`` high. ``motion_scene_cut`` requires none while the restarted frame passes, and the other motion tests require some.
+- Beats into the denoiser counted by vector. A motion test requires beats with the vectors its scene aims at. These counts only show that the stimulus did its job. No expected value comes from them.
 
 Watchdog
 ~~~~~~~~
@@ -251,6 +259,15 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - tables_reset
      - No table written after reset for frames 0 and 1. Noise bank 0 written in the blanking before frame 2, and noise, sigma and alpha bank 1 during frame 2 while bank 0 is selected. Bank 1 selected by a commit from frame 4
      - Frames 1 to 5 run with a reference
+   * - motion_global
+     - ME_EN = 1, 128 x 64. Eight frames of a texture moving by exactly (16, 16), (-16, -16), (14, -14), (-14, 14), (16, -14), (-14, 16) and (2, 0) from frame to frame, then three frames of a flat noisy scene
+     - Ten frames with a reference, refine requests seen, beats with each of the six large vectors
+   * - motion_object
+     - ME_EN = 1, 256 x 64. Eight frames of two textured 24 x 20 objects over a static texture, one moving 14 columns right and 10 lines down a frame from (-10, -8), the other mirrored left to right. Both cross tile edges and enter and leave the frame
+     - Seven frames with a reference, beats with vectors (-14, -10), (14, -10) and (0, 0)
+   * - motion_scene_cut
+     - ME_EN = 1, 128 x 64. Three frames of a moving texture, COMMAND.restart and a new texture, then three frames moving by (-16, 14) and (14, -16)
+     - Frames 0 and 3 restarted, no refine request while frame 3 passes, beats with both vectors after the cut
    * - throughput_4k
      - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
      - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
@@ -268,6 +285,7 @@ The log of each run ends with what the run exercised, and the test list is built
 - Reset with reads and writes outstanding, and an access in the first cycle after reset.
 - Defects in same-color pairs in all three directions, across tile edges, at all four frame edges and next to concealed lines, static map entries at beat boundaries and more than four in one beat, and a map write refused while a shadow bank has DPCS_EN.
 - Full-width lines at full occupancy with 16 reads in flight.
+- With ME_EN = 1, vectors of exactly 16 and 14 in both directions on both axes, objects crossing tile and frame edges, a flat noisy scene, and a restarted frame followed by frames with motion.
 
 Running
 -------
@@ -310,8 +328,13 @@ The suite was run with every unit of the main path in place (ingress with its ru
    * - 55 of 55
      - pass
      - Every beat, reference word and event counter matches the model
+   * - 60 of 60, with the motion tests
+     - pass
+     - Working tree with the motion search in ``rtl/me``, built with ``make sim``
 
 ``repair_lost_sof_e2`` and ``random_faults`` seed 1 failed before, because the model kept no slot count when a lost exposure-2 frame start at s1 below 8 filled the pool. Both pass with the current ingress rule and model, so ``dv/tests/known_failing.txt`` is empty.
+
+The motion tests were added with the motion search and run with the whole suite on the working tree of that time, three runs at a time, in 4 minutes 27 seconds. On seed 1 every vector the tests require reached the denoiser, refine requests were seen in ``motion_global`` and ``motion_object``, and none while the restarted frame of ``motion_scene_cut`` passed. To show that they can fail, we built a copy of the model whose search returns the coarse winner without the refine. All three motion tests then fail on seed 1 with mismatching beats from frame 1 on (75 to 2,276 per frame), and only the restarted frame 3 of ``motion_scene_cut`` still matches.
 
 The merge tests reach the cases they aim at. In ``ghost_crc_long`` the concealed long exposure sits at about 1,961 codes on both lines, while the intact exposures give about 250 on line 10 and 3,745 on line 21. The model's merge stays within 2% of the concealment error from the intact value, where the bound is 10%. In ``ghost_motion`` the ghost test changes 368 pixels of every frame in the model. ``merge_knee_ramp`` puts 1,457 to 3,095 pixels of every enabled exposure between knee and saturation, and the model never sets a ghost on the ramp, in line with the merge specification.
 
@@ -359,7 +382,8 @@ Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spa
 Not done yet:
 
 - No coverage database is collected. The cover points above are reached by construction and visible in the logs, not measured.
-- Motion search is not exercised beyond zero motion.
+- A read error with ME_EN = 1 is planned and not yet in the list. It waits for a fix of the read-error path in ``ant_ref``.
+- The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
 - The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
 - Each test runs one to four seeds.

@@ -18,6 +18,12 @@ rtl/mrg/ant_mrg_setup.v
 rtl/mrg/ant_mrg_expo.v
 rtl/mrg/ant_mrg_lane.v
 rtl/mrg/ant_mrg.v
+rtl/me/ant_me_pick.v
+rtl/me/ant_me_pick9.v
+rtl/me/ant_me_bin.v
+rtl/me/ant_me_coarse.v
+rtl/me/ant_me_refine.v
+rtl/me/ant_me_search.v
 rtl/me/ant_me.v
 rtl/tnr/ant_tnr_sigma_index.v
 rtl/tnr/ant_tnr_tables.v

@@ -223,7 +223,11 @@ def main():
     p_explore.add_argument("--first", default="")
     p_explore.add_argument("--known", default="dv/tests/known_failing.txt")
     p_explore.add_argument("--only", default="")
+    parser.add_argument("--table", default="")
     args = parser.parse_args()
+    if args.table:
+        global TABLE
+        TABLE = args.table
     if args.command == "draw":
         draw(args)
         return 0

@@ -1,7 +1,7 @@
 Line concealment and delay line
 ===============================
 
-Two line-buffer units sit between the aligner and the denoiser. The defect corrector (``ant_dpc``) replaces untrusted and missing lines of each exposure with same-color neighbours before the merge. The motion estimator (``ant_me``) delays the merged stream so that the denoiser sees every line together with the same-color line two below it. After concealment ``ant_dpc`` also corrects defective pixels, from a static map and by dynamic detection. In this build ``ant_me`` runs with zero vectors. Both keep the stream's order and geometry, and what they output does not depend on the timing of their inputs or outputs.
+Two line-buffer units sit between the aligner and the denoiser. The defect corrector (``ant_dpc``) replaces untrusted and missing lines of each exposure with same-color neighbours before the merge. The motion estimator (``ant_me``) delays the merged stream so that the denoiser sees every line together with the same-color line two below it. After concealment ``ant_dpc`` also corrects defective pixels, from a static map and by dynamic detection. The motion search of ``ant_me`` is specified in its own section. Both keep the stream's order and geometry, and what they output does not depend on the timing of their inputs or outputs.
 
 Both units work on lines as the stream marks them. A line runs from a beat with SOL to the next beat with EOL, a frame from the line whose first beat has SOF to the line whose last beat has EOF. The line number y is the sideband LINE field. A line has W/4 beats with W a multiple of 16, so it fills whole words of four beats.
 
@@ -136,9 +136,9 @@ Delay line in ``ant_me``
 
 Each output beat of line y carries the merged beat of line y (``me_out_row0``), the same beat of line y+2 (``me_out_row2``), the sideband of line y, and the vector field ``me_out_mev``.
 
-- Lines leave in input order. Line y leaves once line min(y+2, H-1) has been fully received, so at the frame end lines H-2 and H-1 leave without waiting for the next frame.
+- Lines leave in input order. Line y leaves once line min(y+2, H-1) has been fully received and the vectors of its tile row are ready, so at the frame end lines H-2 and H-1 leave without waiting for the next frame.
 - For y+2 <= H-1, ``me_out_row2`` is the same beat of line y+2 of the same frame. For y = H-2 and y = H-1 it is all zeros.
-- ``me_out_mev`` is {mvy, mvx, use_ref} with mvy = mvx = 0 on every beat in this build.
+- ``me_out_mev`` is {mvy, mvx, use_ref}, with the vector of the beat's tile as the motion search section gives it.
 
 The unit holds 16 lines of 20-bit pixels, line y in bank y mod 16, four beats per word (240 words of 320 bits). Line y is last read as row0 of its own output line, so line y+16 may enter the bank word by word behind that read. A word is never overwritten before it has been read, so the timing of the writes never changes what is read. Both sides sustain one beat per clock while W stays the same from frame to frame. When W changes, the output can idle at the boundary until the new frame's line 2 has arrived.
 
@@ -147,7 +147,7 @@ Reference decision
 
 ``ant_me`` takes exactly one decision from the reference engine per frame, on the ``ref_dec_valid`` / ``me_dec_ready`` handshake, and the decisions are used in the order they arrive, one per output frame. The decision for a frame is taken before that frame's first output beat. Its ``ref_dec_use_ref`` is placed in bit ``ANT_MEV_USE_REF`` of every beat of the frame. The first output beat of a frame waits for the decision if it has not arrived. We may take the next frame's decision as soon as the current frame's decision has been used, while the current frame is still being output.
 
-The refine request port (``me_rf_req_valid``) stays low with its other fields at 0, and the binned reference fill stream is ignored, because the search is not part of this build.
+The refine request port and the fill stream are used by the motion search only.
 
 Reset
 -----

@@ -172,6 +172,25 @@ Fill stream
 
 ``ref_fill_valid`` pulses for every R beat written into the band, with the line number, the word index within the line (0 to W/16-1) and the 256-bit word as it arrived from DRAM (16 companded pixels). There is no ready.
 
+When a frame's fill fails through a read error or a read give-up, we send one stop beat in the cycle after the failure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Stop beat
+   * - ``ref_fill_valid``
+     - 1
+   * - ``ref_fill_word``
+     - 0xFF (REF_FILL_STOP), which no data beat carries because a line has at most 240 words
+   * - ``ref_fill_line``
+     - L, the first line not filled
+   * - ``ref_fill_data``
+     - 0
+
+The stop beat is the frame's last fill beat, and the band is not written in its cycle. We send it once per failed fill and never otherwise. A frame whose fill completes, a frame with ``use_ref`` = 0 and a give-up that finds the frame's fill complete or already failed send none. An error in the cycle in which the next frame's fill starts fails neither fill and sends none. ant_me takes the stop beat as the end of the frame's reference rows, so it stops waiting for lines L onwards.
+
 Ports
 -----
 

@@ -1,40 +1,52 @@
-// Bound assertions for ant_me: handshakes, output geometry, delay-line ownership and decisions.
+// Bound assertions for ant_me: handshakes, output geometry, delay-line ownership, decisions and vectors.
 module ant_me_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        mrg_pix_valid,
-    input logic [79:0] mrg_pix_data,
-    input logic [23:0] mrg_pix_sb,
-    input logic        me_pix_ready,
-    input logic        ref_dec_valid,
-    input logic        ref_dec_use_ref,
-    input logic        me_dec_ready,
-    input logic        me_rf_req_valid,
-    input logic        me_out_valid,
-    input logic [79:0] me_out_row0,
-    input logic [79:0] me_out_row2,
-    input logic [23:0] me_out_sb,
-    input logic [12:0] me_out_mev,
-    input logic        tnr_pix_ready,
-    input logic [ 1:0] phase_q,
-    input logic [ 4:0] wr_ahead_q,
-    input logic [ 4:0] done_ahead_q,
-    input logic        pend_fire,
-    input logic [ 3:0] pend_bank_q,
-    input logic [ 7:0] pend_addr_q,
-    input logic        iss_fire,
-    input logic [ 3:0] iss_bank_q,
-    input logic [ 3:0] bank_below,
-    input logic        iss_below,
-    input logic        line_ready,
-    input logic [ 7:0] iss_word_q,
-    input logic [ 1:0] queue_count_q
+    input logic         clk,
+    input logic         rst_n,
+    input logic         mrg_pix_valid,
+    input logic [ 79:0] mrg_pix_data,
+    input logic [ 23:0] mrg_pix_sb,
+    input logic         me_pix_ready,
+    input logic         ref_dec_valid,
+    input logic         ref_dec_use_ref,
+    input logic         me_dec_ready,
+    input logic         me_rf_req_valid,
+    input logic         me_out_valid,
+    input logic [ 79:0] me_out_row0,
+    input logic [ 79:0] me_out_row2,
+    input logic [ 23:0] me_out_sb,
+    input logic [ 12:0] me_out_mev,
+    input logic         tnr_pix_ready,
+    input logic [  1:0] phase_q,
+    input logic [  4:0] wr_ahead_q,
+    input logic [  4:0] done_ahead_q,
+    input logic         pend_fire,
+    input logic [  3:0] pend_bank_q,
+    input logic [  7:0] pend_addr_q,
+    input logic         iss_fire,
+    input logic [  3:0] iss_bank_q,
+    input logic [  3:0] bank_below,
+    input logic         iss_below,
+    input logic         line_ready,
+    input logic [  7:0] iss_word_q,
+    input logic [  1:0] queue_count_q,
+    input logic [448:0] csr_cfg_bank0,
+    input logic [448:0] csr_cfg_bank1,
+    input logic         search_use_ref,
+    input logic         search_me_en,
+    input logic         search_pend,
+    input logic         search_start,
+    input logic         search_busy,
+    input logic         search_zero,
+    input logic         search_row_done,
+    input logic         search_row_in,
+    input logic         fill_hit
 );
 
   // The shared include files define more names than the checker uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "ant_params.vh"
   `include "ant_sideband.vh"
+  `include "ant_regs.vh"
   `include "ant_me_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -95,8 +107,9 @@ module ant_me_checker (
   else $error("ant_me: output beat changed while stalled");
 
   a_no_refine :
-  assert property (@(posedge clk) disable iff (!rst_n) !me_rf_req_valid)
-  else $error("ant_me: refine request without a search");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_rf_req_valid |-> search_use_ref && search_me_en && search_busy && !search_zero)
+  else $error("ant_me: refine request in a frame without a search");
 
   // OUTPUT GEOMETRY
   logic                out_in_line_q;
@@ -180,10 +193,114 @@ module ant_me_checker (
   else $error("ant_me: line length differs from the frame's first line");
 
   // VECTORS AND DECISIONS
+  localparam logic signed [ANT_MV_W-1:0] MV_MIN = ANT_MV_W'(-ANT_MV_RANGE);
+  localparam logic signed [ANT_MV_W-1:0] MV_MAX = ANT_MV_W'(ANT_MV_RANGE);
+  logic signed [ANT_MV_W-1:0] out_mvx;
+  logic signed [ANT_MV_W-1:0] out_mvy;
+
+  assign out_mvx = me_out_mev[ANT_MEV_MVX_LSB+:ANT_MV_W];
+  assign out_mvy = me_out_mev[ANT_MEV_MVY_LSB+:ANT_MV_W];
+
+  a_vector_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_out_valid |-> !out_mvx[0] && !out_mvy[0]
+        && (out_mvx >= MV_MIN) && (out_mvx <= MV_MAX)
+        && (out_mvy >= MV_MIN) && (out_mvy <= MV_MAX))
+  else $error("ant_me: vector odd or outside +/-16");
+
+  logic [ANT_MEV_W-1:ANT_MEV_MVX_LSB] out_vec_q;
+
+  a_vector_const :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && !me_out_sb[ANT_SB_SOL] && (out_beat_q[1:0] != 2'd0) |->
+        (me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB] == out_vec_q))
+  else $error("ant_me: vector changed within a tile");
+
+  // ME_EN of each frame as latched at its first input beat, in frame order.
+  logic [1:0] me_en_fifo_q;
+  logic [1:0] me_en_count_q;
+  logic       out_me_en_q;
+  logic       in_sof_fire;
+  logic       in_me_en;
+
+  assign in_sof_fire = mrg_pix_valid && me_pix_ready && mrg_pix_sb[ANT_SB_SOF];
+  assign in_me_en = mrg_pix_sb[ANT_SB_PAR] ? csr_cfg_bank1[ANT_CFG_ME_EN_LSB]
+      : csr_cfg_bank0[ANT_CFG_ME_EN_LSB];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      me_en_fifo_q  <= 2'b00;
+      me_en_count_q <= 2'd0;
+      out_me_en_q   <= 1'b0;
+      out_vec_q     <= '0;
+    end else begin
+      if (out_fire) begin
+        out_vec_q <= me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB];
+      end
+      if (out_fire && me_out_sb[ANT_SB_SOF]) begin
+        out_me_en_q <= me_en_fifo_q[0];
+      end
+      case ({
+        in_sof_fire, out_fire && me_out_sb[ANT_SB_SOF]
+      })
+        2'b10: begin
+          me_en_fifo_q[me_en_count_q[0]] <= in_me_en;
+          me_en_count_q <= me_en_count_q + 2'd1;
+        end
+        2'b01: begin
+          me_en_fifo_q  <= {1'b0, me_en_fifo_q[1]};
+          me_en_count_q <= me_en_count_q - 2'd1;
+        end
+        2'b11: begin
+          me_en_fifo_q <= (me_en_count_q == 2'd1) ? {1'b0, in_me_en} : {in_me_en, me_en_fifo_q[1]};
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  a_me_en_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (me_en_count_q <= 2'd2) && (!(out_fire && me_out_sb[ANT_SB_SOF]) || (me_en_count_q != 2'd0)))
+  else $error("ant_me: input and output frames out of step");
+
   a_zero_vector :
   assert property (@(posedge clk) disable iff (!rst_n)
-      me_out_valid |-> (me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB] == '0))
-  else $error("ant_me: nonzero vector without a search");
+      out_fire && (!me_out_mev[ANT_MEV_USE_REF]
+        || (me_out_sb[ANT_SB_SOF] ? !me_en_fifo_q[0] : !out_me_en_q)) |->
+        (me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB] == '0))
+  else $error("ant_me: nonzero vector with a restarted reference or ME_EN = 0");
+
+  // VECTOR TIMING
+  // Counted from the row's last line, held while the row waits for its
+  // frame's decision or for reference lines that ant_ref has not delivered.
+  logic [15:0] vec_wait_q;
+  logic        vec_wait_on_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_wait_q    <= '0;
+      vec_wait_on_q <= 1'b0;
+    end else begin
+      if (search_row_in) begin
+        vec_wait_q    <= '0;
+        vec_wait_on_q <= 1'b1;
+      end else if (search_row_done) begin
+        vec_wait_on_q <= 1'b0;
+      end else if (vec_wait_on_q && !(search_pend && !search_start)) begin
+        vec_wait_q <= vec_wait_q + 1'b1;
+      end
+    end
+  end
+
+  a_vector_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_wait_q <= 16'(ANT_ME_VEC_BUDGET))
+  else $error("ant_me: tile row vectors later than one line period");
+
+  a_fill_clear_of_search :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_hit)
+  else $error("ant_me: fill wrote a binned row the search reads");
 
   a_use_ref_const :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,5 +389,16 @@ bind ant_me ant_me_checker u_me_checker (
     .iss_below      (iss_below),
     .line_ready     (line_ready),
     .iss_word_q     (iss_word_q),
-    .queue_count_q  (queue_count_q)
+    .queue_count_q  (queue_count_q),
+    .csr_cfg_bank0  (csr_cfg_bank0),
+    .csr_cfg_bank1  (csr_cfg_bank1),
+    .search_use_ref (u_search.use_ref_q),
+    .search_me_en   (u_search.pend_me_en_q),
+    .search_pend    (u_search.pend_q),
+    .search_start   (u_search.search_start),
+    .search_busy    (u_search.busy_q),
+    .search_zero    (u_search.row_zero_q),
+    .search_row_done(u_search.row_done),
+    .search_row_in  (u_search.row_in),
+    .fill_hit       (u_search.u_coarse.crs_fill_hit)
 );

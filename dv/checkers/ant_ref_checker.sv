@@ -33,10 +33,14 @@ module ant_ref_checker (
     input logic         ref_mc_rsp_valid,
     input logic         ref_rf_rsp_valid,
     input logic         ref_fill_valid,
+    input logic [ 11:0] ref_fill_line,
+    input logic [  7:0] ref_fill_word,
+    input logic [255:0] ref_fill_data,
     input logic [  1:0] ref_valid_q,
     input logic         ctx_par_q,
     input logic         ctx_use_q,
     input logic [ 31:0] ctx_base_rd_q,
+    input logic [ 11:0] ctx_width_q,
     input logic [ 11:0] ctx_height_q,
     input logic [ 15:0] ctx_pitch_q,
     input logic [  4:0] rd_ledger_count,
@@ -212,6 +216,49 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_rvalid && failed && !fill_start |=> !fill_we);
 
+  // FILL STOP BEAT
+  // A fill fails one cycle before its error or watchdog event, and the stop beat follows the
+  // failure by one cycle, so beat and event coincide. A watchdog expiry fails the fill only while
+  // it runs: with a reference, lines still owed and no stop sent. A failure in a fill start cycle
+  // belongs to the frame before and sends no stop. Lines count as filled in order, at the beat
+  // of their last word.
+  logic [12:0] fill_lines_q;
+  logic        fill_live_q;
+  logic        fill_stopped_q;
+  wire         fill_stop_beat = ref_fill_valid && ref_fill_word == 8'hFF;
+  wire         fill_line_end = fill_we && ref_fill_word == ctx_width_q[11:4] - 8'd1;
+  wire         fill_fail_seen = !fill_start_q && (fill_ev_err || (fill_ev_wdog && fill_live_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_lines_q   <= '0;
+      fill_live_q    <= 1'b0;
+      fill_stopped_q <= 1'b0;
+    end else if (fill_start) begin
+      fill_lines_q   <= '0;
+      fill_live_q    <= ctx_use_q && ctx_height_q != 12'd0;
+      fill_stopped_q <= 1'b0;
+    end else begin
+      fill_lines_q <= fill_lines_q + {12'd0, fill_line_end};
+      if (fill_stop_beat || (fill_line_end && fill_lines_q + 13'd1 == {1'b0, ctx_height_q}))
+        fill_live_q <= 1'b0;
+      if (fill_stop_beat) fill_stopped_q <= 1'b1;
+    end
+  end
+
+  ap_fill_stop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_stop_beat |-> fill_fail_seen);
+  ap_fill_stop_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_fail_seen |-> fill_stop_beat);
+  ap_fill_stop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_stop_beat |-> !fill_stopped_q);
+  ap_fill_stop_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_stop_beat |-> !fill_we && ref_fill_line == fill_lines_q[11:0] && ref_fill_data == '0);
+  ap_fill_word_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_we |-> ref_fill_word < ctx_width_q[11:4] && !fill_stopped_q);
+
   // INTERNAL HANDSHAKES AND BANK USE
   ap_dec_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,10 +313,14 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .ref_mc_rsp_valid(ref_mc_rsp_valid),
     .ref_rf_rsp_valid(ref_rf_rsp_valid),
     .ref_fill_valid  (ref_fill_valid),
+    .ref_fill_line   (ref_fill_line),
+    .ref_fill_word   (ref_fill_word),
+    .ref_fill_data   (ref_fill_data),
     .ref_valid_q     (ref_valid_q),
     .ctx_par_q       (ctx_par_q),
     .ctx_use_q       (ctx_use_q),
     .ctx_base_rd_q   (ctx_base_rd_q),
+    .ctx_width_q     (ctx_width_q),
     .ctx_height_q    (ctx_height_q),
     .ctx_pitch_q     (ctx_pitch_q),
     .rd_ledger_count (fill_rd_count),

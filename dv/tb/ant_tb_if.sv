@@ -5,6 +5,8 @@ interface ant_sys_if (
 );
   logic rst_n;
   longint unsigned cycle;
+  longint unsigned refine_cycles;  // cycles with a refine request of the motion search
+  int unsigned vector_beats[64][64];  // beats into the denoiser by {mvy, mvx}
 endinterface
 
 interface ant_sensor_if (

@@ -16,5 +16,6 @@ package ant_tb_pkg;
   `include "ant_tb_tests_dpc.svh"
   `include "ant_tb_tests_perf.svh"
   `include "ant_tb_tests_mrg.svh"
+  `include "ant_tb_tests_me.svh"
   `include "ant_tb_runner.svh"
 endpackage

@@ -196,6 +196,18 @@ class ant_runner;
         test_tables_reset x = new(env);
         t = x;
       end
+      "motion_global": begin
+        test_motion_global x = new(env);
+        t = x;
+      end
+      "motion_object": begin
+        test_motion_object x = new(env);
+        t = x;
+      end
+      "motion_scene_cut": begin
+        test_motion_scene_cut x = new(env);
+        t = x;
+      end
       "denoise_psnr": begin
         test_denoise_psnr x = new(env);
         t = x;

@@ -8,7 +8,10 @@ typedef enum int {
   SCENE_FILE,
   SCENE_EDGE,
   SCENE_GHOST,
-  SCENE_HRAMP
+  SCENE_HRAMP,
+  SCENE_SHIFT,
+  SCENE_FLAT,
+  SCENE_OBJECT
 } ant_scene_e;
 
 // SCENE
@@ -34,6 +37,10 @@ class ant_scene;
   int object_x = 16;
   int object_y = 6;
   int object_shift = 8;  // columns the object moves from one exposure to the next
+  int shift_x[$];  // texture offset of the shift scene, or object corner, by frame number
+  int shift_y[$];
+  int object_width = 24;
+  int object_height = 20;
   real segment_lo[$];
   real segment_hi[$];
   bit segment_log[$];
@@ -102,6 +109,13 @@ class ant_scene;
     return h ^ (h >> 15);
   endfunction
 
+  // Random texture of 6x6 cells, defined for any coordinate, from lo to hi of full scale.
+  function real texture(bit [31:0] key, int y, int x, real lo, real hi);
+    real full = (4095.0 - real'(black)) * ratio[2];
+    bit [31:0] h = mix(seed ^ key, 32'h7e47, 32'((y + 6000) / 6), 32'((x + 6000) / 6));
+    return full * (lo + (hi - lo) * real'(h[9:0]) / 1024.0);
+  endfunction
+
   // Radiance on the long-exposure scale, black level excluded.
   function real radiance(int frame, int y, int x);
     real full = (4095.0 - real'(black)) * ratio[2];
@@ -109,6 +123,23 @@ class ant_scene;
     int cx;
     int cy;
     case (kind)
+      SCENE_SHIFT: begin
+        cx = shift_x[frame%shift_x.size()];
+        cy = shift_y[frame%shift_y.size()];
+        l = texture(0, y + cy, x + cx, 0.01, 0.2);
+      end
+      SCENE_FLAT: l = full * 0.05;
+      SCENE_OBJECT: begin
+        cx = shift_x[frame%shift_x.size()];
+        cy = shift_y[frame%shift_y.size()];
+        l = texture(0, y, x, 0.01, 0.08);
+        if (x >= cx && x < cx + object_width && y >= cy && y < cy + object_height)
+          l = texture(1, y - cy, x - cx, 0.1, 0.3);
+        cx = width - object_width - cx;
+        cy = cy + height / 2;
+        if (x >= cx && x < cx + object_width && y >= cy && y < cy + object_height)
+          l = texture(2, y - cy, x - cx, 0.1, 0.3);
+      end
       SCENE_RAMP: l = full * real'(y * width + x) / real'(width * height - 1);
       SCENE_BRIGHT: l = full * (0.5 + 0.5 * real'(x) / real'(width));
       SCENE_MOVING: begin

@@ -23,6 +23,18 @@ module ant_tb_top;
   initial sys.cycle = 0;
   always @(posedge clk) sys.cycle <= sys.cycle + 1;
 
+  // REFINE REQUESTS
+  initial sys.refine_cycles = 0;
+  always @(posedge clk) if (u_dut.u_me.me_rf_req_valid) sys.refine_cycles <= sys.refine_cycles + 1;
+
+  // VECTORS SEEN
+  // Only tests read these counts, to show that their scenes produced the motion they aim at.
+  initial foreach (sys.vector_beats[i, j]) sys.vector_beats[i][j] = 0;
+  always @(posedge clk)
+    if (u_dut.u_me.me_out_valid && u_dut.u_me.tnr_pix_ready)
+      sys.vector_beats[u_dut.u_me.me_out_mev[12:7]][u_dut.u_me.me_out_mev[6:1]] <=
+          sys.vector_beats[u_dut.u_me.me_out_mev[12:7]][u_dut.u_me.me_out_mev[6:1]] + 1;
+
   // DUT
   ant_top u_dut (
       .clk          (clk),

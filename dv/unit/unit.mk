@@ -4,9 +4,11 @@ UNIT_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -W
 	-Wno-lint -Wno-style -CFLAGS -O1 --output-split 20000 -j $(JOBS)
 UNIT_SEEDS_ING ?= 1 2 3 4
 UNIT_SEEDS_REF ?= 1 7
+UNIT_SEEDS_ME ?= 1 2 3
 
 UNIT_ING_BIN := $(UNIT_DIR)/ing/Vant_ing_tb
 UNIT_REF_BIN := $(UNIT_DIR)/ref/Vtb_ref
+UNIT_ME_BIN := $(UNIT_DIR)/me/Vtb_me
 
 $(UNIT_ING_BIN): $(wildcard rtl/ing/*.v rtl/include/*.vh dv/unit/ing/* dv/checkers/ant_ing_checker.sv)
 	@mkdir -p $(UNIT_DIR)/ing
@@ -19,8 +21,18 @@ $(UNIT_REF_BIN): $(wildcard rtl/ref/*.v rtl/include/*.vh dv/unit/ref/* dv/checke
 		-Mdir $(UNIT_DIR)/ref -o Vtb_ref > $(UNIT_DIR)/ref/build.log 2>&1 \
 		|| (tail -30 $(UNIT_DIR)/ref/build.log; exit 1)
 
-.PHONY: unit unit-ing unit-ref
-unit: unit-ing unit-ref
+# The search testbench's model loops must not be unrolled, or the generated code explodes.
+$(UNIT_ME_BIN): $(wildcard rtl/me/*.v rtl/include/*.vh dv/unit/me/* dv/checkers/ant_me_checker.sv)
+	@mkdir -p $(UNIT_DIR)/me
+	verilator $(UNIT_FLAGS) --timescale 1ns/1ps --unroll-count 2 -fno-inline --top-module tb_me \
+		-f dv/unit/me/tb.f -Mdir $(UNIT_DIR)/me -o Vtb_me > $(UNIT_DIR)/me/build.log 2>&1 \
+		|| (tail -30 $(UNIT_DIR)/me/build.log; exit 1)
+
+.PHONY: unit unit-ing unit-ref unit-me
+unit: unit-ing unit-ref unit-me
+
+unit-me: $(UNIT_ME_BIN)
+	bash dv/unit/run_unit.sh me $(UNIT_ME_BIN) $(UNIT_DIR)/me "$(UNIT_SEEDS_ME)"
 
 unit-ing: $(UNIT_ING_BIN)
 	bash dv/unit/run_unit.sh ing $(UNIT_ING_BIN) $(UNIT_DIR)/ing "$(UNIT_SEEDS_ING)"

@@ -12,3 +12,34 @@ localparam [1:0] ANT_ME_WRITE_PHASE = 2'd0;  // input words are written only in 
 // OUTPUT QUEUE
 localparam integer ANT_ME_QUEUE_DEPTH = 2;
 localparam integer ANT_ME_QUEUE_PTR_W = 1;
+
+// BINNED LUMA
+localparam integer ANT_ME_GREENS = 8;  // green codes of a 16-pixel word
+localparam integer ANT_ME_BVAL_W = 16;  // binned value, eight greens >> 3
+localparam integer ANT_ME_BWORD_W = 4 * ANT_ME_BVAL_W;  // four blocks, one tile wide
+localparam integer ANT_ME_PAIR_W = 17;  // sum of two green codes
+localparam integer ANT_ME_PART_W = 4 * ANT_ME_PAIR_W;
+localparam integer ANT_ME_BROWS = 16;  // reference binned rows, one bank each
+localparam integer ANT_ME_BROW_W = 4;
+localparam integer ANT_ME_BCOL_W = 10;  // binned column or row index, up to 960
+localparam integer ANT_ME_TILE_W = 8;  // tile column, up to 239
+
+// SEARCH
+localparam integer ANT_ME_WIN = 12;  // binned window rows and columns of one tile
+localparam integer ANT_ME_CAND = 9;  // candidates per search row
+localparam integer ANT_ME_CSAD_W = 20;
+localparam integer ANT_ME_RSAD_W = 23;
+localparam integer ANT_ME_NORM_W = 6;
+localparam integer ANT_ME_TILE_CYCLES = 16;
+localparam integer ANT_ME_CREDITS = 4;  // coarse results ahead of the refine
+localparam integer ANT_ME_RF_REQS = 10;  // two reference lines per request
+localparam integer ANT_ME_RF_COLS = 20;  // reference columns a refine row needs
+localparam integer ANT_ME_RF_PIX = 48;
+localparam integer ANT_ME_DL_GROUPS = 4;  // delay-line reads per tile, four lines each
+localparam integer ANT_ME_VEC_W = 2 * ANT_MV_W;
+
+// FILL STREAM
+localparam [ANT_BAND_ADDR_W-1:0] ANT_ME_FILL_STOP = 8'hFF;  // word index marking a stopped fill
+
+// CHECKER
+localparam integer ANT_ME_VEC_BUDGET = 4259;  // cycles from a tile row's inputs to its vectors

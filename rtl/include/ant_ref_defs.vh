@@ -24,6 +24,9 @@ localparam integer REF_WIN_LINES = 32;  // a tile row reads up to 16t+31
 localparam integer REF_RF_PIX = 48;
 localparam integer REF_RF_DATA_W = REF_RF_PIX * ANT_CPIX_W;
 
+// FILL STREAM
+localparam [ANT_BAND_ADDR_W-1:0] REF_FILL_STOP = 8'hFF;  // word index of the beat marking a stopped fill
+
 // CONSTANT DIVISIONS
 // Exact for line < 2160 and word < 240.
 localparam integer REF_DIV50_MUL = 1311;

@@ -1,4 +1,4 @@
-// Tile motion estimator: one-tile-row delay line with the per-frame reference decision.
+// Tile motion estimator: one-tile-row delay line, binned coarse search and full-resolution refine.
 module ant_me (
     clk,
     rst_n,
@@ -44,7 +44,7 @@ module ant_me (
 
   // CONFIGURATION
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the search reads the shadow banks, and it is not built yet.
+  // The search reads ME_EN, W and H only.
   input wire [ANT_CFG_W-1:0] csr_cfg_bank0;
   input wire [ANT_CFG_W-1:0] csr_cfg_bank1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -61,9 +61,6 @@ module ant_me (
   output wire me_dec_ready;
 
   // REFERENCE FILL AND REFINE
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The binned fill and the refine reads belong to the search, which is not
-  // built yet, so the fill is ignored and no refine request is raised.
   input wire ref_fill_valid;
   input wire [ANT_Y_W-1:0] ref_fill_line;
   input wire [ANT_BAND_ADDR_W-1:0] ref_fill_word;
@@ -76,7 +73,6 @@ module ant_me (
   input wire ref_rf_rsp_valid;
   input wire [48*ANT_CPIX_W-1:0] ref_rf_rsp_data0;
   input wire [48*ANT_CPIX_W-1:0] ref_rf_rsp_data1;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // DELAYED STREAM OUT
   output wire me_out_valid;
@@ -85,11 +81,6 @@ module ant_me (
   output wire [ANT_SB_W-1:0] me_out_sb;
   output wire [ANT_MEV_W-1:0] me_out_mev;
   input wire tnr_pix_ready;
-
-  assign me_rf_req_valid = 1'b0;
-  assign me_rf_req_line0 = {ANT_Y_W{1'b0}};
-  assign me_rf_req_line1 = {ANT_Y_W{1'b0}};
-  assign me_rf_req_x     = {(ANT_X_W + 1) {1'b0}};
 
   // RUN FLAG
   reg run_q;
@@ -112,6 +103,15 @@ module ant_me (
       phase_q <= phase_q + 2'd1;
     end
   end
+
+  // SEARCH SIGNALS
+  wire [ANT_ME_VEC_W-1:0] vec_rdata[0:1];
+  wire [1:0] vec_ready_q;
+  wire [1:0] vec_zero_q;
+  wire dl_req;
+  wire [ANT_ME_TILE_W-1:0] dl_word;
+  wire [1:0] dl_group;
+  wire dl_grant;
 
   // INPUT ACCEPT
   wire in_fire;
@@ -262,21 +262,30 @@ module ant_me (
   // frame to leave, so decisions pair with frames in order.
   reg  dec_held_q;
   reg  dec_use_ref_q;
+  reg  dec_searched_q;
   wire dec_fire;
   wire dec_take;
+  wire search_dec_take;
 
   assign me_dec_ready = run_q && !dec_held_q;
   assign dec_fire = ref_dec_valid && me_dec_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_held_q    <= 1'b0;
-      dec_use_ref_q <= 1'b0;
+      dec_held_q     <= 1'b0;
+      dec_use_ref_q  <= 1'b0;
+      dec_searched_q <= 1'b0;
     end else if (dec_fire) begin
-      dec_held_q    <= 1'b1;
-      dec_use_ref_q <= ref_dec_use_ref;
-    end else if (dec_take) begin
-      dec_held_q <= 1'b0;
+      dec_held_q     <= 1'b1;
+      dec_use_ref_q  <= ref_dec_use_ref;
+      dec_searched_q <= 1'b0;
+    end else begin
+      if (dec_take) begin
+        dec_held_q     <= 1'b0;
+        dec_searched_q <= 1'b0;
+      end else if (search_dec_take) begin
+        dec_searched_q <= 1'b1;
+      end
     end
   end
 
@@ -305,8 +314,9 @@ module ant_me (
       < ANT_ME_QUEUE_DEPTH[ANT_ME_QUEUE_PTR_W+1:0];
 
   // Reads take the three turns the input writes leave free.
-  assign iss_fire = run_q && (phase_q != ANT_ME_WRITE_PHASE) && queue_room
-      && (!iss_first || line_ready) && (!iss_sof || dec_held_q);
+  assign iss_fire = run_q && (phase_q != ANT_ME_WRITE_PHASE) && queue_room && !dl_grant
+      && (!iss_first || (line_ready && vec_ready_q[sb_cur[ANT_SB_LINE_LSB+4]]))
+      && (!iss_sof || dec_held_q);
   assign iss_line_end = iss_fire && (iss_word_q == iss_last_word);
   assign dec_take = iss_fire && iss_sof;
 
@@ -344,8 +354,9 @@ module ant_me (
       wire bank_rd;
 
       assign bank_wr = pend_fire && (pend_bank_q == bank_index);
-      assign bank_rd = iss_fire && ((iss_bank_q == bank_index)
-          || (iss_below && (bank_below == bank_index)));
+      assign bank_rd = (iss_fire && ((iss_bank_q == bank_index)
+          || (iss_below && (bank_below == bank_index))))
+          || (dl_grant && (dl_group == bank_index[3:2]));
 
       ant_ram_sp #(
           .DEPTH (ANT_ME_DEPTH),
@@ -355,7 +366,7 @@ module ant_me (
           .clk      (clk),
           .ram_en   (bank_wr || bank_rd),
           .ram_we   (bank_wr),
-          .ram_addr (bank_wr ? pend_addr_q : iss_word_q),
+          .ram_addr (bank_wr ? pend_addr_q : dl_grant ? dl_word : iss_word_q),
           .ram_wdata(pend_word_q),
           .ram_rdata(bank_rdata[bank_index])
       );
@@ -370,6 +381,8 @@ module ant_me (
   reg [ANT_SB_W-1:0] sb_s1;
   reg first_s1;
   reg last_s1;
+  reg vec_row_s1;
+  reg vec_zero_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,6 +401,8 @@ module ant_me (
       sb_s1         <= iss_sb;
       first_s1      <= iss_first;
       last_s1       <= (iss_word_q == iss_last_word);
+      vec_row_s1    <= iss_sb[ANT_SB_LINE_LSB+4];
+      vec_zero_s1   <= vec_zero_q[iss_sb[ANT_SB_LINE_LSB+4]];
     end
   end
 
@@ -398,6 +413,7 @@ module ant_me (
   reg queue_first_q[0:ANT_ME_QUEUE_DEPTH-1];
   reg queue_last_q[0:ANT_ME_QUEUE_DEPTH-1];
   reg queue_use_ref_q[0:ANT_ME_QUEUE_DEPTH-1];
+  reg [ANT_ME_VEC_W-1:0] queue_vec_q[0:ANT_ME_QUEUE_DEPTH-1];
   reg [ANT_ME_QUEUE_PTR_W-1:0] queue_wr_q;
   reg [ANT_ME_QUEUE_PTR_W-1:0] queue_rd_q;
   reg [1:0] out_beat_q;
@@ -415,6 +431,7 @@ module ant_me (
       queue_first_q[queue_wr_q] <= first_s1;
       queue_last_q[queue_wr_q] <= last_s1;
       queue_use_ref_q[queue_wr_q] <= use_ref_s1;
+      queue_vec_q[queue_wr_q] <= vec_zero_s1 ? {ANT_ME_VEC_W{1'b0}} : vec_rdata[vec_row_s1];
     end
   end
 
@@ -463,8 +480,71 @@ module ant_me (
   assign me_out_sb[ANT_SB_FAULT-1:ANT_SB_PAR] = head_sb[ANT_SB_FAULT-1:ANT_SB_PAR];
   assign me_out_sb[ANT_SB_FAULT] = head_sb[ANT_SB_FAULT] && out_eol;
 
-  // Vectors stay zero until the search is built.
   assign me_out_mev[ANT_MEV_USE_REF] = queue_use_ref_q[queue_rd_q];
-  assign me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB] = {(ANT_MEV_W - ANT_MEV_MVX_LSB) {1'b0}};
+  assign me_out_mev[ANT_MEV_W-1:ANT_MEV_MVX_LSB] = queue_vec_q[queue_rd_q];
+
+  // SEARCH
+  reg [1:0] dl_group_s1;
+  wire [4*ANT_ME_WORD_W-1:0] dl_rdata;
+  wire out_row_end;
+
+  // Refine reads of the current tile take a read turn from the output.
+  assign dl_grant = dl_req && !pend_fire;
+  assign out_row_end = iss_line_end && (iss_sb[ANT_SB_LINE_LSB+:4] == 4'd15);
+
+  always @(posedge clk) begin
+    if (dl_grant) begin
+      dl_group_s1 <= dl_group;
+    end
+  end
+
+  assign dl_rdata = {
+    bank_rdata[{dl_group_s1, 2'd3}],
+    bank_rdata[{dl_group_s1, 2'd2}],
+    bank_rdata[{dl_group_s1, 2'd1}],
+    bank_rdata[{dl_group_s1, 2'd0}]
+  };
+
+  ant_me_search u_search (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cfg_bank0   (csr_cfg_bank0),
+      .csr_cfg_bank1   (csr_cfg_bank1),
+      .in_fire         (in_fire),
+      .in_data         (mrg_pix_data),
+      .in_sb           (mrg_pix_sb),
+      .in_beat         (wr_beat_q),
+      .in_word         (wr_word_q),
+      .ref_fill_valid  (ref_fill_valid),
+      .ref_fill_line   (ref_fill_line),
+      .ref_fill_word   (ref_fill_word),
+      .ref_fill_data   (ref_fill_data),
+      .dec_held        (dec_held_q),
+      .dec_searched    (dec_searched_q),
+      .dec_use_ref     (dec_use_ref_q),
+      .search_dec_take (search_dec_take),
+      .out_row_end     (out_row_end),
+      .out_row_parity  (iss_sb[ANT_SB_LINE_LSB+4]),
+      .vec_ready       (vec_ready_q),
+      .vec_zero        (vec_zero_q),
+      .vec_rd_en       (iss_fire),
+      .vec_rd_row      (iss_sb[ANT_SB_LINE_LSB+4]),
+      .vec_rd_addr     (iss_word_q),
+      .vec_rdata0      (vec_rdata[0]),
+      .vec_rdata1      (vec_rdata[1]),
+      .dl_req          (dl_req),
+      .dl_word         (dl_word),
+      .dl_group        (dl_group),
+      .dl_grant        (dl_grant),
+      .dl_rdata        (dl_rdata),
+      .me_rf_req_valid (me_rf_req_valid),
+      .me_rf_req_line0 (me_rf_req_line0),
+      .me_rf_req_line1 (me_rf_req_line1),
+      .me_rf_req_x     (me_rf_req_x),
+      .ref_rf_req_ready(ref_rf_req_ready),
+      .ref_rf_rsp_valid(ref_rf_rsp_valid),
+      .ref_rf_rsp_data0(ref_rf_rsp_data0),
+      .ref_rf_rsp_data1(ref_rf_rsp_data1)
+  );
 
 endmodule

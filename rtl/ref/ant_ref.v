@@ -397,6 +397,7 @@ module ant_ref (
   wire [      REF_TROW_W-1:0] fill_lim_row_q;
   wire                        fill_ev_err;
   wire                        fill_ev_wdog;
+  wire                        fill_stop;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only.
   wire [REF_LEDGER_CNT_W-1:0] fill_rd_count;
@@ -421,6 +422,7 @@ module ant_ref (
       .fill_line      (ref_fill_line),
       .fill_word      (ref_fill_word),
       .fill_data      (ref_fill_data),
+      .fill_stop      (fill_stop),
       .fill_use_q     (fill_use_q),
       .fill_failed_q  (fill_failed_q),
       .fill_fail_row_q(fill_fail_row_q),
@@ -449,7 +451,7 @@ module ant_ref (
       .m_axi_rready   (m_axi_rready)
   );
 
-  assign ref_fill_valid = fill_we;
+  assign ref_fill_valid = fill_we || fill_stop;
 
   // BAND AND READ PORTS
   wire                                mc_take;

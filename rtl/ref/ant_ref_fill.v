@@ -18,6 +18,7 @@ module ant_ref_fill (
     fill_line,
     fill_word,
     fill_data,
+    fill_stop,
     fill_use_q,
     fill_failed_q,
     fill_fail_row_q,
@@ -71,6 +72,7 @@ module ant_ref_fill (
   output reg [ANT_Y_W-1:0] fill_line;
   output reg [ANT_BAND_ADDR_W-1:0] fill_word;
   output reg [ANT_AXI_DATA_W-1:0] fill_data;
+  output reg fill_stop;
   output reg fill_use_q;
   output reg fill_failed_q;
   output reg [REF_TROW_W-1:0] fill_fail_row_q;
@@ -253,11 +255,16 @@ module ant_ref_fill (
     end
   end
 
+  // A failing cycle has no good beat, so the stop beat never meets a band write.
+  wire fl_stop_now;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_we <= 1'b0;
+      fill_we   <= 1'b0;
+      fill_stop <= 1'b0;
     end else begin
-      fill_we <= rd_good;
+      fill_we   <= rd_good;
+      fill_stop <= fl_stop_now;
     end
   end
 
@@ -269,6 +276,10 @@ module ant_ref_fill (
       fill_line <= rd_head_line;
       fill_word <= rd_cur_word;
       fill_data <= m_axi_rdata;
+    end else if (fl_stop_now) begin
+      fill_line <= fl_filled_q[ANT_Y_W-1:0];
+      fill_word <= REF_FILL_STOP;
+      fill_data <= {ANT_AXI_DATA_W{1'b0}};
     end
   end
 
@@ -299,7 +310,10 @@ module ant_ref_fill (
   wire rd_stale_pop = rd_pop && rd_is_stale;
   wire rd_stale_push = fl_ar_hs && (fl_ar_stale_q || fl_abandon);
 
-  assign fill_abort = fl_fail_now || rd_wdog_fire;
+  assign fill_abort  = fl_fail_now || rd_wdog_fire;
+
+  // A failure in a fill start cycle belongs to the frame before and fails nothing.
+  assign fl_stop_now = fl_fail_now && !fill_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

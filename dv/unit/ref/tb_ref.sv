@@ -12,6 +12,7 @@ module tb_ref;
   localparam int MaxW = 320;
   localparam int MaxH = 64;
   localparam int McLatency = 6;
+  localparam logic [7:0] FillStop = 8'hFF;
   localparam logic [31:0] BaseA0 = 32'h0010_0000;
   localparam logic [31:0] BaseB0 = 32'h0020_0000;
 
@@ -429,10 +430,28 @@ module tb_ref;
   end
 
   // FILL STREAM
+  // The counts restart with each decision, since the fill starts with it. A line is filled when
+  // the beat of its last word arrives, and a stop beat names the first line not filled.
   int fill_checked = 0;
+  int fill_lines = 0;
+  int fill_stops = 0;
+  int fill_stop_line = -1;
+  longint fill_stop_cycle = -1;
+  int stops_checked = 0;
+  logic dec_valid_q = 0;
 
   always @(posedge clk) begin
-    if (rst_n && ref_fill_valid) begin
+    dec_valid_q <= ref_dec_valid;
+    if (rst_n && ref_fill_valid && ref_fill_word == FillStop) begin
+      if (!cur_use) fail("stop beat in a frame without reference");
+      if (fill_stops != 0) fail("second stop beat in a frame");
+      if (ref_fill_data != '0) fail("stop beat data not zero");
+      if (int'(ref_fill_line) != fill_lines)
+        fail($sformatf("stop beat line %0d, %0d lines filled", ref_fill_line, fill_lines));
+      fill_stops++;
+      fill_stop_line  = int'(ref_fill_line);
+      fill_stop_cycle = cycle;
+    end else if (rst_n && ref_fill_valid) begin
       logic [255:0] exp_word;
       int rd_buf;
       rd_buf = (frame_no % 2) ? 0 : 1;
@@ -441,9 +460,27 @@ module tb_ref;
       if (!cur_use) fail("fill beat in a frame without reference");
       else if (ref_fill_data != exp_word)
         fail($sformatf("fill data line %0d word %0d", ref_fill_line, ref_fill_word));
+      if (fill_stops != 0) fail("fill beat after the stop beat");
+      if (int'(ref_fill_word) == cur_cfg.width / 16 - 1) fill_lines++;
       fill_checked++;
     end
+    if (rst_n && ref_dec_valid && !dec_valid_q) begin
+      fill_lines = 0;
+      fill_stops = 0;
+      fill_stop_line = -1;
+      fill_stop_cycle = -1;
+    end
   end
+
+  // A frame sends one stop beat when its fill fails and none otherwise.
+  task automatic check_fill_stop();
+    int want;
+    want = (cur_use && (cur_fail_line >= 0 || !cur_fail_known)) ? 1 : 0;
+    if (fill_stops != want) fail($sformatf("%0d stop beats, expected %0d", fill_stops, want));
+    else if (want == 1 && cur_fail_line >= 0 && fill_stop_line != cur_fail_line)
+      fail($sformatf("stop beat line %0d, fill failed at %0d", fill_stop_line, cur_fail_line));
+    if (want == 1) stops_checked++;
+  endtask
 
   // ABANDON MONITOR
   // Records, while armed, the first AR handshake, the first error beat, the last cycle a new AR
@@ -463,7 +500,7 @@ module tb_ref;
       if (arvalid && !ab_ar_held) ab_last_new_ar = cycle;
       if (arvalid && arready && ab_first_ar < 0) ab_first_ar = cycle;
       if (rvalid && rready && rresp[1] && ab_err_cycle < 0) ab_err_cycle = cycle;
-      if (ref_fill_valid) ab_fill++;
+      if (ref_fill_valid && ref_fill_word != FillStop) ab_fill++;
       if ((dut.u_fill.rd_wdog_fire || (dut.u_fill.rd_err && !dut.u_fill.fill_failed_q))
           && dut.u_fill.fl_run_q && !dut.u_fill.fl_arvalid_q && !dut.u_fill.fill_giveup_q
           && dut.u_fill.fl_slot_free && dut.u_fill.fl_count < 5'd16)
@@ -651,6 +688,7 @@ module tb_ref;
       end
       write_line(y, par, fault);
     end
+    check_fill_stop();
     for (int y = 0; y < c.height; y++)
       for (int x = 0; x < c.width; x++) pix[par][y][x] = new_pix[y][x];
     frame_no++;
@@ -700,6 +738,9 @@ module tb_ref;
     int ev_before[6];
     int rd_buf;
     longint t0;
+    int stops;
+    int stop_line;
+    longint stop_cycle;
     ct = c;
     if (use_wdog) ct.rd_wdog = limit;
     run_frame(c, ct, 0, use_ref);
@@ -736,6 +777,10 @@ module tb_ref;
         use_wdog ? "frame with read watchdog in a read cycle" :
                    "frame with read error in a read cycle",
         use_ref, 1);
+    // Taken before the next frame's decision restarts the fill counts.
+    stops = fill_stops;
+    stop_line = fill_stop_line;
+    stop_cycle = fill_stop_cycle;
     wait (hang_r == 0);
     while (r_q.size() != 0 || arvalid) @(negedge clk);
     repeat (10) @(negedge clk);
@@ -757,6 +802,17 @@ module tb_ref;
         fail($sformatf("AR %0d cycles after the error beat", ab_last_new_ar - ab_err_cycle));
     end
     if (ab_fill != 0) fail($sformatf("%0d band writes in an abandoned fill", ab_fill));
+    // The fill fails at line 0 and sends its stop beat in the cycle after the error beat or the
+    // watchdog expiry.
+    if (stops != 1 || stop_line != 0)
+      fail($sformatf("abandoned fill: %0d stop beats, line %0d", stops, stop_line));
+    else if (use_wdog && stop_cycle != ab_first_ar + limit + 1)
+      fail(
+          $sformatf(
+          "stop beat %0d cycles after the first read, watchdog %0d", stop_cycle - ab_first_ar, limit
+          ));
+    else if (!use_wdog && stop_cycle != ab_err_cycle + 1)
+      fail($sformatf("stop beat %0d cycles after the error beat", stop_cycle - ab_err_cycle));
     if (ref_buf_valid != 2'b00) fail("buffers valid after an abandoned fill");
 
     hang_r = 0;
@@ -959,7 +1015,7 @@ module tb_ref;
       cur_fail_known = 0;
       fork
         begin
-          wait (ref_fill_valid && ref_fill_line == 10);
+          wait (ref_fill_valid && ref_fill_word != FillStop && ref_fill_line == 10);
           hang_r = 1;
           repeat (5000) @(negedge clk);
           hang_r = 0;
@@ -1021,11 +1077,11 @@ module tb_ref;
 
     repeat (3000) @(negedge clk);
     $display(
-        "checked %0d decisions, %0d MC responses (%0d ok, %0d spatial), %0d fill beats, %0d refine responses",
-        steps, mc_checked, mc_ok_seen, mc_bad_seen, fill_checked, rf_checked);
+        "checked %0d decisions, %0d MC responses (%0d ok, %0d spatial), %0d fill beats, %0d stop beats, %0d refine responses",
+        steps, mc_checked, mc_ok_seen, mc_bad_seen, fill_checked, stops_checked, rf_checked);
     $display("events RD_ERR %0d WR_ERR %0d RD_WDOG %0d WR_WDOG %0d B_DEADLINE %0d RESTART %0d",
              ev_count[0], ev_count[1], ev_count[2], ev_count[3], ev_count[4], ev_count[5]);
-    if (mc_checked < 1000 || fill_checked < 1000 || rf_checked < 10)
+    if (mc_checked < 1000 || fill_checked < 1000 || rf_checked < 10 || stops_checked < 10)
       fail("too little traffic checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);

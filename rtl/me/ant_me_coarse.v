@@ -1,0 +1,536 @@
+// Coarse search of one tile row over binned luma, one tile per 16 cycles.
+module ant_me_coarse (
+    clk,
+    rst_n,
+    cw_valid,
+    cw_row,
+    cw_word,
+    cw_data,
+    rw_valid,
+    rw_bank,
+    rw_word,
+    rw_data,
+    crs_start,
+    crs_ty,
+    crs_tiles,
+    crs_wb,
+    crs_hb,
+    crs_busy,
+    crs_fill_bank,
+    crs_fill_hit,
+    co_take,
+    co_valid,
+    co_tile,
+    co_cx,
+    co_cy,
+    co_last
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files define many names this module does not use.
+  `include "ant_params.vh"
+  `include "ant_me_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // BINNED ROW WRITES
+  input wire cw_valid;
+  input wire [1:0] cw_row;
+  input wire [ANT_ME_TILE_W-1:0] cw_word;
+  input wire [ANT_ME_BWORD_W-1:0] cw_data;
+  input wire rw_valid;
+  input wire [ANT_ME_BROW_W-1:0] rw_bank;
+  input wire [ANT_ME_TILE_W-1:0] rw_word;
+  input wire [ANT_ME_BWORD_W-1:0] rw_data;
+
+  // ROW CONTROL
+  input wire crs_start;
+  input wire [ANT_ME_TILE_W-1:0] crs_ty;
+  input wire [ANT_ME_TILE_W-1:0] crs_tiles;
+  input wire [ANT_ME_BCOL_W-1:0] crs_wb;
+  input wire [ANT_ME_BCOL_W-1:0] crs_hb;
+  output wire crs_busy;
+  output wire [ANT_ME_BROW_W-1:0] crs_fill_bank;
+  output wire crs_fill_hit;
+
+  // RESULTS
+  input wire co_take;
+  output reg co_valid;
+  output reg [ANT_ME_TILE_W-1:0] co_tile;
+  output reg [ANT_MV_W-1:0] co_cx;
+  output reg [ANT_MV_W-1:0] co_cy;
+  output reg co_last;
+
+  integer i;
+  integer p;
+  integer j;
+  integer a;
+  integer b;
+
+  // MIRRORING
+  /* verilator lint_off UNUSEDSIGNAL */
+  // After two mirrors the result is inside the frame, so the sign and carry bits are zero.
+  function automatic [ANT_ME_BCOL_W-1:0] mirror;
+    input signed [ANT_ME_BCOL_W+1:0] coord;
+    input [ANT_ME_BCOL_W-1:0] size;
+    reg signed [ANT_ME_BCOL_W+1:0] once;
+    reg signed [ANT_ME_BCOL_W+1:0] twice;
+    reg signed [ANT_ME_BCOL_W+1:0] edge_sum;
+    begin
+      edge_sum = $signed({1'b0, size, 1'b0}) - 12'sd2;
+      if (coord < 0) once = -coord;
+      else if (coord >= $signed({2'b00, size})) once = edge_sum - coord;
+      else once = coord;
+      if (once < 0) twice = -once;
+      else if (once >= $signed({2'b00, size})) twice = edge_sum - once;
+      else twice = once;
+      mirror = twice[ANT_ME_BCOL_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ROW STATE
+  reg row_active_q;
+  reg setup_q;
+  reg [ANT_ME_TILE_W-1:0] ty_q;
+  reg [ANT_ME_TILE_W-1:0] tiles_q;
+  reg [ANT_ME_BCOL_W-1:0] wb_q;
+  reg [ANT_ME_BCOL_W-1:0] hb_q;
+  reg [ANT_ME_BROW_W-1:0] row_bank_q[0:ANT_ME_WIN-1];
+  reg [ANT_ME_TILE_W:0] next_tile_q;
+  reg [3:0] gap_q;
+  reg [2:0] inflight_q;
+  wire tile_start;
+
+  assign crs_busy = row_active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_active_q <= 1'b0;
+      setup_q      <= 1'b0;
+    end else begin
+      setup_q <= crs_start;
+      if (crs_start) begin
+        row_active_q <= 1'b1;
+      end else if (co_valid && co_last) begin
+        row_active_q <= 1'b0;
+      end
+    end
+  end
+
+  reg [ANT_ME_BCOL_W-1:0] row_mirror[0:ANT_ME_WIN-1];
+  wire signed [ANT_ME_BCOL_W+1:0] row_first;
+
+  assign row_first = $signed({2'b00, ty_q, 2'b00}) - 12'sd4;
+
+  always @(*) begin
+    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
+      row_mirror[i] = mirror(row_first + $signed({8'd0, i[3:0]}), hb_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (crs_start) begin
+      ty_q    <= crs_ty;
+      tiles_q <= crs_tiles;
+      wb_q    <= crs_wb;
+      hb_q    <= crs_hb;
+    end
+    if (setup_q) begin
+      for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
+        row_bank_q[i] <= row_mirror[i][ANT_ME_BROW_W-1:0];
+      end
+    end
+  end
+
+  // The fill writes a reference row the row being searched never reads.
+  reg fill_hit;
+
+  always @(*) begin
+    fill_hit = 1'b0;
+    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
+      if (row_bank_q[i] == rw_bank) fill_hit = 1'b1;
+    end
+  end
+
+  assign crs_fill_bank = rw_bank;
+  assign crs_fill_hit = row_active_q && !setup_q && rw_valid && fill_hit;
+
+  // TILE STARTS
+  // One tile every 16 cycles, and no more coarse results ahead of the
+  // refine than it can hold.
+  assign tile_start = row_active_q && !setup_q && (next_tile_q < {1'b0, tiles_q})
+      && (gap_q == 4'd0) && (inflight_q < ANT_ME_CREDITS[2:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tile_q <= {(ANT_ME_TILE_W + 1) {1'b0}};
+      gap_q       <= 4'd0;
+      inflight_q  <= 3'd0;
+    end else begin
+      if (crs_start) begin
+        next_tile_q <= {(ANT_ME_TILE_W + 1) {1'b0}};
+      end else if (tile_start) begin
+        next_tile_q <= next_tile_q + 1'b1;
+      end
+      if (tile_start) begin
+        gap_q <= ANT_ME_TILE_CYCLES[3:0] - 4'd1;
+      end else if (gap_q != 4'd0) begin
+        gap_q <= gap_q - 4'd1;
+      end
+      inflight_q <= inflight_q + {2'd0, tile_start} - {2'd0, co_take};
+    end
+  end
+
+  // READ SCHEDULE
+  // Reference words tx-1, tx, tx+1 in three cycles, the current word with the first.
+  reg [3:0] read_ev_q;
+  reg [ANT_ME_TILE_W-1:0] tile_q;
+  reg tile_last_q;
+  wire signed [ANT_ME_TILE_W+1:0] word_next;
+  wire signed [ANT_ME_TILE_W+1:0] word_this;
+  wire signed [ANT_ME_TILE_W+1:0] word_count;
+  wire signed [ANT_ME_TILE_W+1:0] read_word;
+  wire [ANT_ME_TILE_W-1:0] read_addr;
+  wire read_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ev_q <= 4'd0;
+    end else begin
+      read_ev_q <= {read_ev_q[2:0], tile_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_start) begin
+      tile_q      <= next_tile_q[ANT_ME_TILE_W-1:0];
+      tile_last_q <= (next_tile_q + 1'b1 == {1'b0, tiles_q});
+    end
+  end
+
+  assign read_cycle = tile_start || read_ev_q[0] || read_ev_q[1];
+  assign word_next = $signed({2'b00, next_tile_q[ANT_ME_TILE_W-1:0]});
+  assign word_this = $signed({2'b00, tile_q});
+  assign word_count = $signed({2'b00, tiles_q});
+  assign read_word = tile_start ? word_next - 1 : read_ev_q[0] ? word_this : word_this + 1;
+  assign read_addr = (read_word < 0) ? {ANT_ME_TILE_W{1'b0}}
+      : (read_word >= word_count) ? tiles_q - 1'b1 : read_word[ANT_ME_TILE_W-1:0];
+
+  // COLUMN MAP
+  // Window column p is binned column 4tx-4+p, mirrored; it lies in one of the three words read.
+  reg [3:0] col_map_q[0:ANT_ME_WIN-1];
+  reg [ANT_ME_BCOL_W-1:0] col_mirror[0:ANT_ME_WIN-1];
+  reg [ANT_ME_TILE_W-1:0] col_word[0:ANT_ME_WIN-1];
+  wire signed [ANT_ME_BCOL_W+1:0] col_first;
+
+  assign col_first = $signed({2'b00, next_tile_q[ANT_ME_TILE_W-1:0], 2'b00}) - 12'sd4;
+
+  always @(*) begin
+    for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
+      col_mirror[p] = mirror(col_first + $signed({8'd0, p[3:0]}), wb_q);
+      col_word[p]   = col_mirror[p][ANT_ME_BCOL_W-1:2] - next_tile_q[ANT_ME_TILE_W-1:0] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_start) begin
+      for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
+        col_map_q[p] <= {col_word[p][1:0], col_mirror[p][1:0]};
+      end
+    end
+  end
+
+  // REFERENCE BINNED ROWS
+  wire [ANT_ME_BWORD_W-1:0] ref_rdata[0:ANT_ME_BROWS-1];
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < ANT_ME_BROWS; bank_index = bank_index + 1) begin : g_ref
+      wire ref_wr;
+
+      assign ref_wr = rw_valid && (rw_bank == bank_index);
+
+      ant_ram_sp #(
+          .DEPTH (ANT_BAND_DEPTH),
+          .WIDTH (ANT_ME_BWORD_W),
+          .ADDR_W(ANT_ME_TILE_W)
+      ) u_ram (
+          .clk      (clk),
+          .ram_en   (ref_wr || read_cycle),
+          .ram_we   (ref_wr),
+          .ram_addr (ref_wr ? rw_word : read_addr),
+          .ram_wdata(rw_data),
+          .ram_rdata(ref_rdata[bank_index])
+      );
+    end
+  endgenerate
+
+  // CURRENT BINNED ROWS
+  wire [ANT_ME_BWORD_W-1:0] cur_rdata[0:3];
+
+  genvar cur_index;
+  generate
+    for (cur_index = 0; cur_index < 4; cur_index = cur_index + 1) begin : g_cur
+      wire cur_wr;
+
+      assign cur_wr = cw_valid && (cw_row == cur_index);
+
+      ant_ram_sp #(
+          .DEPTH (ANT_BAND_DEPTH),
+          .WIDTH (ANT_ME_BWORD_W),
+          .ADDR_W(ANT_ME_TILE_W)
+      ) u_ram (
+          .clk      (clk),
+          .ram_en   (cur_wr || tile_start),
+          .ram_we   (cur_wr),
+          .ram_addr (cur_wr ? cw_word : next_tile_q[ANT_ME_TILE_W-1:0]),
+          .ram_wdata(cw_data),
+          .ram_rdata(cur_rdata[cur_index])
+      );
+    end
+  endgenerate
+
+  // STAGED WORDS
+  reg [ANT_ME_BWORD_W-1:0] stage_q[0:2][0:ANT_ME_WIN-1];
+  reg [ANT_ME_BWORD_W-1:0] cur_stage_q[0:3];
+
+  always @(posedge clk) begin
+    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
+      if (read_ev_q[0]) stage_q[0][i] <= ref_rdata[row_bank_q[i]];
+      if (read_ev_q[1]) stage_q[1][i] <= ref_rdata[row_bank_q[i]];
+      if (read_ev_q[2]) stage_q[2][i] <= ref_rdata[row_bank_q[i]];
+    end
+    if (read_ev_q[0]) begin
+      for (a = 0; a < 4; a = a + 1) begin
+        cur_stage_q[a] <= cur_rdata[a];
+      end
+    end
+  end
+
+  // WINDOW
+  // Loaded once per tile, then shifted up one row per cycle so that rows 0
+  // to 3 always hold the candidate row being summed.
+  reg [ANT_ME_BVAL_W-1:0] win_q[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
+  reg [ANT_ME_BVAL_W-1:0] cur_q[0:3][0:3];
+  reg [ANT_ME_BWORD_W-1:0] pick_word[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
+
+  always @(*) begin
+    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
+      for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
+        pick_word[i][p] = stage_q[col_map_q[p][3:2]][i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_ev_q[3]) begin
+      for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
+        for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
+          win_q[i][p] <= pick_word[i][p][col_map_q[p][1:0]*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+        end
+      end
+      for (a = 0; a < 4; a = a + 1) begin
+        for (b = 0; b < 4; b = b + 1) begin
+          cur_q[a][b] <= cur_stage_q[a][b*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+        end
+      end
+    end else begin
+      for (i = 0; i < ANT_ME_WIN - 1; i = i + 1) begin
+        for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
+          win_q[i][p] <= win_q[i+1][p];
+        end
+      end
+    end
+  end
+
+  // CANDIDATE ROWS
+  reg [3:0] feed_left_q;
+  reg [3:0] feed_row_q;
+  reg [ANT_ME_TILE_W-1:0] feed_tile_q;
+  reg feed_last_q;
+  wire feed;
+
+  assign feed = (feed_left_q != 4'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_left_q <= 4'd0;
+      feed_row_q  <= 4'd0;
+    end else if (read_ev_q[3]) begin
+      feed_left_q <= ANT_ME_CAND[3:0];
+      feed_row_q  <= 4'd0;
+    end else if (feed) begin
+      feed_left_q <= feed_left_q - 4'd1;
+      feed_row_q  <= feed_row_q + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_ev_q[3]) begin
+      feed_tile_q <= tile_q;
+      feed_last_q <= tile_last_q;
+    end
+  end
+
+  // CONTROL PIPE
+  // Stages 1 to 5 sum, 6 to 9 pick within the row, 10 keeps the best row.
+  localparam integer PIPE = 9;
+  reg ctl_valid_q[1:PIPE];
+  reg [3:0] ctl_row_q[1:PIPE];
+  reg [ANT_ME_TILE_W-1:0] ctl_tile_q[1:PIPE];
+  reg ctl_last_q[1:PIPE];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 1; i <= PIPE; i = i + 1) begin
+        ctl_valid_q[i] <= 1'b0;
+      end
+    end else begin
+      ctl_valid_q[1] <= feed;
+      for (i = 2; i <= PIPE; i = i + 1) begin
+        ctl_valid_q[i] <= ctl_valid_q[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ctl_row_q[1]  <= feed_row_q;
+    ctl_tile_q[1] <= feed_tile_q;
+    ctl_last_q[1] <= feed_last_q;
+    for (i = 2; i <= PIPE; i = i + 1) begin
+      ctl_row_q[i]  <= ctl_row_q[i-1];
+      ctl_tile_q[i] <= ctl_tile_q[i-1];
+      ctl_last_q[i] <= ctl_last_q[i-1];
+    end
+  end
+
+  // STAGE 1, ABSOLUTE DIFFERENCES
+  reg [ANT_ME_BVAL_W-1:0] diff_s1[0:ANT_ME_CAND-1][0:15];
+
+  always @(posedge clk) begin
+    for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
+      for (a = 0; a < 4; a = a + 1) begin
+        for (b = 0; b < 4; b = b + 1) begin
+          diff_s1[j][4*a+b] <= (cur_q[a][b] > win_q[a][j+b]) ? cur_q[a][b] - win_q[a][j+b]
+              : win_q[a][j+b] - cur_q[a][b];
+        end
+      end
+    end
+  end
+
+  // STAGES 2 TO 5, SUMS
+  reg [  ANT_ME_BVAL_W:0] sum_s2[0:ANT_ME_CAND-1] [0:7];
+  reg [ANT_ME_BVAL_W+1:0] sum_s3[0:ANT_ME_CAND-1] [0:3];
+  reg [ANT_ME_BVAL_W+2:0] sum_s4[0:ANT_ME_CAND-1] [0:1];
+  reg [ANT_ME_CSAD_W-1:0] sad_s5[0:ANT_ME_CAND-1];
+
+  always @(posedge clk) begin
+    for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
+      for (a = 0; a < 8; a = a + 1) begin
+        sum_s2[j][a] <= {1'b0, diff_s1[j][2*a]} + {1'b0, diff_s1[j][2*a+1]};
+      end
+      for (a = 0; a < 4; a = a + 1) begin
+        sum_s3[j][a] <= {1'b0, sum_s2[j][2*a]} + {1'b0, sum_s2[j][2*a+1]};
+      end
+      for (a = 0; a < 2; a = a + 1) begin
+        sum_s4[j][a] <= {1'b0, sum_s3[j][2*a]} + {1'b0, sum_s3[j][2*a+1]};
+      end
+      sad_s5[j] <= {1'b0, sum_s4[j][0]} + {1'b0, sum_s4[j][1]};
+    end
+  end
+
+  // STAGES 6 TO 9, PICK WITHIN THE ROW
+  wire [ANT_ME_CAND*ANT_ME_CSAD_W-1:0] pk_sad;
+  wire [ANT_ME_CAND*ANT_ME_NORM_W-1:0] pk_norm;
+  wire [ANT_ME_CAND*ANT_MV_W-1:0] pk_dx;
+  wire [ANT_ME_CAND*ANT_MV_W-1:0] pk_dy;
+  wire [ANT_MV_W-1:0] row_dy;
+  wire [ANT_ME_NORM_W-1:0] row_norm;
+  wire best_valid_unused;
+  wire [ANT_ME_CSAD_W-1:0] row_best_sad;
+  wire [ANT_ME_NORM_W-1:0] row_best_norm;
+  wire [ANT_MV_W-1:0] row_best_dx;
+  wire [ANT_MV_W-1:0] row_best_dy;
+
+  // dy = 4 (row - 4), |dy| = 4 |row - 4|
+  assign row_dy = {ctl_row_q[5], 2'b00} - 6'd16;
+  assign row_norm = (ctl_row_q[5] >= 4'd4) ? {ctl_row_q[5] - 4'd4, 2'b00} : {4'd4 - ctl_row_q[5], 2'b00};
+
+  genvar cand;
+  generate
+    for (cand = 0; cand < ANT_ME_CAND; cand = cand + 1) begin : g_cand
+      localparam integer DX = 4 * cand - 16;
+      localparam integer ABS_DX = (DX < 0) ? -DX : DX;
+
+      assign pk_sad[cand*ANT_ME_CSAD_W+:ANT_ME_CSAD_W] = sad_s5[cand];
+      assign pk_norm[cand*ANT_ME_NORM_W+:ANT_ME_NORM_W] = row_norm + ABS_DX[ANT_ME_NORM_W-1:0];
+      assign pk_dx[cand*ANT_MV_W+:ANT_MV_W] = DX[ANT_MV_W-1:0];
+      assign pk_dy[cand*ANT_MV_W+:ANT_MV_W] = row_dy;
+    end
+  endgenerate
+
+  ant_me_pick9 #(
+      .SAD_W(ANT_ME_CSAD_W)
+  ) u_pick9 (
+      .clk         (clk),
+      .pk_in_valid ({ANT_ME_CAND{1'b1}}),
+      .pk_in_sad   (pk_sad),
+      .pk_in_norm  (pk_norm),
+      .pk_in_dx    (pk_dx),
+      .pk_in_dy    (pk_dy),
+      .pk_out_valid(best_valid_unused),
+      .pk_out_sad  (row_best_sad),
+      .pk_out_norm (row_best_norm),
+      .pk_out_dx   (row_best_dx),
+      .pk_out_dy   (row_best_dy)
+  );
+
+  // STAGE 10, BEST ROW
+  // Later rows are later in raster order, so they must be strictly better.
+  reg [ANT_ME_CSAD_W-1:0] best_sad_q;
+  reg [ANT_ME_NORM_W-1:0] best_norm_q;
+  reg [ANT_MV_W-1:0] best_dx_q;
+  reg [ANT_MV_W-1:0] best_dy_q;
+  wire row_wins;
+  wire [ANT_MV_W-1:0] new_dx;
+  wire [ANT_MV_W-1:0] new_dy;
+
+  assign row_wins = (ctl_row_q[PIPE] == 4'd0) || (row_best_sad < best_sad_q)
+      || ((row_best_sad == best_sad_q) && (row_best_norm < best_norm_q));
+  assign new_dx = row_wins ? row_best_dx : best_dx_q;
+  assign new_dy = row_wins ? row_best_dy : best_dy_q;
+
+  always @(posedge clk) begin
+    if (ctl_valid_q[PIPE] && row_wins) begin
+      best_sad_q  <= row_best_sad;
+      best_norm_q <= row_best_norm;
+      best_dx_q   <= row_best_dx;
+      best_dy_q   <= row_best_dy;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      co_valid <= 1'b0;
+    end else begin
+      co_valid <= ctl_valid_q[PIPE] && (ctl_row_q[PIPE] == ANT_ME_CAND[3:0] - 4'd1);
+    end
+  end
+
+  always @(posedge clk) begin
+    co_tile <= ctl_tile_q[PIPE];
+    co_last <= ctl_last_q[PIPE];
+    co_cx   <= new_dx;
+    co_cy   <= new_dy;
+  end
+
+  // UNUSED BITS
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The window picks every node valid, and mirrored indices keep only their bank bits.
+  wire unused_bits = best_valid_unused || |col_mirror[0] || |col_word[0] || |row_mirror[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
