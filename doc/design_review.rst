@@ -20,7 +20,7 @@ First round
      - A coarse winner at mvy = -16 makes the refine read line -18, a band slot already refilled, so the vector depends on DRAM timing, and +18 waits for a slot that frees only after the refine.
      - high
      - Refine candidates outside +/-16 are never evaluated.
-     - Search build: planned top-level test with global motion of exactly +/-16 and +/-14 and a flat noisy scene. Not yet run.
+     - ``motion_global`` (exact +/-16 and +/-14 translations and a flat noisy scene), ``unit_me``
    * - DR2
      - After a 256 x 64 frame the sensor stops. Lines 48 to 63 stay in the delay line and the test hangs.
      - high
@@ -35,7 +35,7 @@ First round
      - Single-word band and delay-line reads cannot feed the refine at one tile per 16 cycles.
      - medium
      - One band bank per slot in three word-interleaved sub-banks, delay line four beats per word.
-     - Search build: planned full-width throughput test with random motion. Not yet run.
+     - ``unit_me`` checks every refine request against the rule. The full-width throughput test with random motion is not yet run, which the known-issues list records.
    * - DR5
      - Frame n writes 256 x 64 with a 512-byte pitch and frame n+1 reads it as 512 wide.
      - medium
@@ -103,7 +103,7 @@ Second round
      - A CRC error on the long exposure makes the concealed long value the ghost reference, which then overrules the intact exposures.
      - high
      - The ghost reference is chosen among intact exposures while one is unsaturated. Untrusted exposures are left out of the comparison and the clip floor.
-     - Ghost build: the rule is in the merge specification and the RTL. The top-level ghost tests are planned and not yet run.
+     - ``ghost_crc_long``, ``ghost_motion``
    * - SR3
      - A short line padded with zeros looks like a dark, unsaturated long exposure and wins the merge.
      - high
@@ -119,3 +119,33 @@ Second round
      - medium
      - A commit bit. A frame start takes the working set only after a commit, otherwise it repeats the previous frame's set.
      - ``commit_semantics``, ``ratio_mid_frame``
+
+Found in testing
+================
+
+These faults were found by tests and proofs after the RTL was written. They were fixed at the cause, and the specification records the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR1
+     - Exposure 2 loses its frame start at 6 lines of stagger. The aligner holds every line until exposure 0's line 33, and 62 lines want the 60 slots, so a good line is dropped.
+     - high
+     - Windows follow the stagger seen. Exposure 2 must start within 17 lines of exposure 1, and the backstop for a started exposure is y + s_e + 3.
+     - ``repair_lost_sof_e2``, ``random_faults``, ``unit_ing``, formal ``ing_slots``
+   * - TR2
+     - A read watchdog expires in the cycle in which the fill decides its next read. The read goes out during the give-up and its data reaches the band.
+     - high
+     - No read is decided in a cycle with an error beat or a watchdog expiry.
+     - formal ``ref_giveup``, ``unit_ref``
+   * - TR3
+     - A read error stops the fill while a tile row waits for reference rows, and the output hangs.
+     - high
+     - ``ant_ref`` sends one stop beat on the fill stream, and ``ant_me`` gives the rows that miss a line zero vectors.
+     - ``unit_me``, ``unit_ref``

@@ -56,8 +56,11 @@ module ant_ram_1r1w #(
         assign row_we = ram_we && ((waddr_wide >> MacroAddrW) == row);
         assign row_re = ram_re && ((raddr_wide >> MacroAddrW) == row);
 
+        // The row of the last read stays selected, so the data holds over idle cycles.
         always @(posedge clk) begin
-          row_read_q[row] <= row_re;
+          if (ram_re) begin
+            row_read_q[row] <= row_re;
+          end
         end
 
         for (col = 0; col < Cols; col = col + 1) begin : g_col

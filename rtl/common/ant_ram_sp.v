@@ -51,8 +51,11 @@ module ant_ram_sp #(
 
         assign row_en = ram_en && ((addr_wide >> MacroAddrW) == row);
 
+        // The row of the last read stays selected, so the data holds over idle cycles.
         always @(posedge clk) begin
-          row_read_q[row] <= row_en && !ram_we;
+          if (ram_en && !ram_we) begin
+            row_read_q[row] <= row_en;
+          end
         end
 
         for (col = 0; col < Cols; col = col + 1) begin : g_col

@@ -5,11 +5,11 @@ Anteater-ISP merges three staggered exposures of a 12-bit Bayer sensor into 20-b
 ```
  s_axis 48b --> ant_ing --> ant_dpc --> ant_mrg --> ant_me ----------> ant_tnr --> m_axis 80b
  (no ready)     60-slot     conceal,    noise-      16-line delay,     blend or      |
-                pool,       defect      model       reference          5x5 spatial   | output pixels
+                pool,       defect      model       tile search,       5x5 spatial   | output pixels
                 aligner,    correction  merge,      decision           fallback      v
-                repair                  ghost test     ^                  ^       ant_ref --> m_axi 256b
-                                                       +-- decision ------+ MC    band, compand,
-                                                                                  ping-pong, errors
+                repair                  ghost test     ^    ^             ^       ant_ref --> m_axi 256b
+                                                       |    +- refine ----+ MC    band, compand,
+                                                       +--- fill, decision        ping-pong, errors
  APB --> ant_csr: working set, commit, shadow banks, tables, defect map, counters, interrupt
 ```
 
@@ -19,11 +19,10 @@ Anteater-ISP merges three staggered exposures of a 12-bit Bayer sensor into 20-b
 - Ingress repair: lines are numbered per exposure against the stagger actually seen, lost lines are found by time, short lines are padded and untrusted, long lines truncated, extra and stray lines dropped at the port, frames closed on timeout. A frame that starts while the previous one still owes lines is dropped whole.
 - Concealment of untrusted and missing lines from the same-color lines two above and below, static defect map of up to 4,096 entries and dynamic detection that catches same-color pairs.
 - HDR merge with weights from a shot-plus-read noise model per exposure and gain, a saturation-aware roll-off, a clip floor, a ghost test that falls back to one exposure, reciprocals by table plus one Newton step, and 0 to 2 output fraction bits.
-- Temporal blend driven by noise-normalized differences with a recursion cap, and a same-color spatial fallback on occlusion or without a valid reference.
+- Tile motion search over +/-16 pixels: coarse search on 4x-binned green luma, refine at full resolution through the reference band, even vectors.
+- Motion-compensated temporal blend driven by noise-normalized differences with a recursion cap, and a same-color spatial fallback on occlusion or without a valid reference.
 - Reference frames in DRAM as 16-bit companded raw in two ping-pong buffers, with SLVERR, DECERR, watchdogs and a write-response deadline handled by invalidating the reference. At most 16 reads in flight.
 - APB registers with a commit bit so that a register set takes effect together, shadow banks by frame parity, double-banked tables, saturating error counters and one level interrupt.
-
-The motion search is not built yet: every vector is zero, so the blend runs at zero motion. See the known issues.
 
 ## Layout
 
@@ -33,7 +32,7 @@ The motion search is not built yet: every vector is zero, so the blend runs at z
 | `dv/tb`, `dv/tests` | class-based top-level testbench and its test list |
 | `dv/model` | transaction-level model in SystemVerilog classes |
 | `dv/checkers` | bound SystemVerilog checkers |
-| `dv/unit` | unit testbenches of `ant_ing` and `ant_ref` |
+| `dv/unit` | unit testbenches of `ant_ing`, `ant_me` and `ant_ref` |
 | `dv/accuracy` | NumPy and SciPy scripts for merge accuracy, scenes and PSNR |
 | `dv/mutants` | mutant table |
 | `formal/` | SymbiYosys proofs |
@@ -51,9 +50,10 @@ The test command is `make ci` (CI runs it through `.ci/run`, which also installs
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make regs` | checks `sw/ant_regs.h` against the RTL's register include |
 | `make accuracy` | merge accuracy of the model against a float64 merge |
-| `make unit` | unit testbenches of `ant_ing` and `ant_ref` |
+| `make unit` | unit testbenches of `ant_ing`, `ant_me` and `ant_ref` |
 | `make test` | every top-level test on its fixed seeds |
 | `make psnr` | denoising figures on generated scenes |
+| `make coverage` | line and branch coverage of the RTL over the top-level tests |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every mutant of the table against its catching test |
 
@@ -74,11 +74,13 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 
 ## Known issues
 
-- The tile motion search of `ant_me` (binned coarse search, full-resolution refine, motion-compensated vectors) is not built. Vectors are always zero, CTRL.ME_EN has no effect, the refine port of `ant_ref` is idle and the fill stream to `ant_me` is unused.
+- The throughput target is measured with the motion search off. A full-width run with random motion (vectors ready within one line period of a tile row's last line) has not been simulated.
+- No top-level test injects a read error while the motion search is on. The fill-stop path is covered by the unit testbenches of `ant_me` and `ant_ref` only.
 - At the reset values of TNR_OCC and TNR_SPATIAL the denoising targets are missed (-5.75 dB static gain, -25.48 dB in the moving region, `make psnr PSNR_ARGS=`), because the default 3 x 3 kernel blurs more than the noise it removes and edge pixels stay on the spatial path.
 - Dynamic detection in `ant_dpc` replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - With same-color mirroring at rows 1 and H-2 and columns 1 and W-2 a pixel counts among its own neighbours, so a pair along such a row or column is not detected.
 - Loss detection can misplace a lost line of exposure 1 or 2 within the last s_e periods of a frame, or when exposure 0 loses a line within one period of that exposure's frame start. Geometry stays exact and the frame is flagged.
-- No coverage target is run, so line, branch and cover-point coverage is not measured.
-- `make synth` and `make pnr` have not produced a timing result for the full design.
+- The test plan's cover points are not measured, because the checkers hold no cover properties yet. Line and branch coverage are measured.
+- `make synth` of the whole design did not finish within an hour, and `make pnr` has not been run. Units are synthesized one at a time (`make synth-units`), with the port delays standing in for the paths between units.
+- `ant_ing` misses 575 MHz before placement by 61 ps (1,043 failing endpoints, `make synth-unit-ing`). The path runs from the port state through the line classification and slot allocation into the pool counters, 34 levels deep. It needs a register stage in the classification.
 - The throughput test covers two 48-line frames, not a full 2,160-line frame.
