@@ -87,6 +87,8 @@ A sensor frame carries a list of faults, each naming an exposure, a line and an 
      - Every exposure stops at the given period (runt frame)
    * - PAUSE
      - The stream pauses for the given number of cycles (frame timeout)
+   * - EARLY
+     - Line sent the given number of periods early, after the lines already in that period
 
 A disabled exposure is a sensor that sends more exposures than CTRL.EXPN, and a frame start while the previous frame owes lines is a CUT frame followed at once by the next frame.
 
@@ -156,6 +158,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
      -
    * - repair_late
      - Exposure 1 line 12 and exposure 2 line 7 one period late
+     -
+   * - ing_balance_high
+     - Exposure 1 sends lines 4 to 7, 8 to 11 and 12 to 15 four to a period (EARLY), so its balance reaches 9 and holds until its lines run out. Stagger 16 and 2, line period 2W + 64
      -
    * - repair_short_long
      - Short, long and no-``tlast`` lines, a one-beat last line
@@ -256,6 +261,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - merge_knee_ramp
      - Noise-free horizontal ramp at W = 256 in groups of four lines, one group from 48 codes below the knee to 16 above saturation of each enabled exposure, one logarithmic group from one code past every saturation. Random ratios, black levels, knees, saturation levels and F. Two frames with three exposures, then two with two, each pair with flagged and lost lines on every exposure and one line flagged on two. GHOST_EN = 1 on odd seeds
      - At least 256 pixels between knee and saturation on every enabled exposure in every frame. The model's merge is the same with GHOST_EN set and clear
+   * - merge_zero_ratio
+     - The ``merge_knee_ramp`` settings with three exposures, RATIO1 = 0 for frames 0 and 1 and RATIO2 = 0 for frames 2 and 3, so Q_1 takes the value for a zero ratio. The sensor pixels use the drawn ratio. One flagged line in frame 3
+     -
    * - tables_reset
      - No table written after reset for frames 0 and 1. Noise bank 0 written in the blanking before frame 2, and noise, sigma and alpha bank 1 during frame 2 while bank 0 is selected. Bank 1 selected by a commit from frame 4
      - Frames 1 to 5 run with a reference
@@ -381,7 +389,7 @@ Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spa
 
 Not done yet:
 
-- No coverage database is collected. The cover points above are reached by construction and visible in the logs, not measured.
+- ``make coverage`` measures line and branch coverage of the RTL over every test and seed of the list. The cover points above are reached by construction and visible in the logs, but not measured, because the checkers hold no cover properties yet.
 - A read error with ME_EN = 1 is planned and not yet in the list. It waits for a fix of the read-error path in ``ant_ref``.
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.

@@ -156,7 +156,59 @@ def run_test(work, test):
     return result.returncode != 0
 
 
+EQY_SCRIPT = """[gold]
+read_slang -I {gold}/rtl/include --top {top} {gold_files}
+hierarchy -top {top}
+blackbox ant_ram_sp* ant_ram_1r1w*
+prep -top {top}
+
+[gate]
+read_slang -I {gate}/rtl/include --top {top} {gate_files}
+hierarchy -top {top}
+blackbox ant_ram_sp* ant_ram_1r1w*
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+"""
+
+
+def prove_equal(row, work):
+    # An equivalent mutant is proved with eqy against the unmutated module and its siblings.
+    top = row["test"].split(":", 1)[1]
+    gold = os.path.join(work, "gold")
+    os.makedirs(gold, exist_ok=True)
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", gold], input=archive, check=True)
+    unit = os.path.dirname(row["file"])
+    files = sorted(os.path.join(unit, name) for name in os.listdir(os.path.join(gold, unit)) if name.endswith(".v"))
+    files += ["rtl/common/ant_ram_sp.v", "rtl/common/ant_ram_1r1w.v", "rtl/common/ant_fifo.v"]
+    script = EQY_SCRIPT.format(top=top, gold=gold, gate=work,
+                               gold_files=" ".join(os.path.join(gold, name) for name in files),
+                               gate_files=" ".join(os.path.join(work, name) for name in files))
+    config = os.path.join(work, "equal.eqy")
+    with open(config, "w") as handle:
+        handle.write(script)
+    result = subprocess.run(["eqy", "-f", "-j", "4", "-d", os.path.join(work, "eqy"), config],
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
 def judge(row):
+    if row["test"].startswith("eqy:"):
+        work = os.path.join("build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        archive = subprocess.run(["git", "archive", "HEAD", "rtl"], capture_output=True, check=True).stdout
+        subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
+        apply(row, work)
+        return "equivalent" if prove_equal(row, work) else "not-proved"
+    if row["test"].startswith("waived:"):
+        return "waived"
     work, built = prepare(row)
     if not built:
         return "build-error"
@@ -171,7 +223,7 @@ def run(args):
         verdicts = list(pool.map(judge, rows))
     killed = 0
     for row, verdict in zip(rows, verdicts):
-        killed += verdict == "killed"
+        killed += verdict in ("killed", "equivalent", "waived")
         print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})")
     print(f"{killed} passed, {len(rows) - killed} failed")
     return 0 if killed == len(rows) else 1

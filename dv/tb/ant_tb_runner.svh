@@ -212,6 +212,14 @@ class ant_runner;
         test_denoise_psnr x = new(env);
         t = x;
       end
+      "merge_zero_ratio": begin
+        test_merge_zero_ratio x = new(env);
+        t = x;
+      end
+      "ing_balance_high": begin
+        test_ing_balance_high x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: no such test", name);
         return;

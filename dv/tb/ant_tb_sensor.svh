@@ -216,7 +216,8 @@ typedef enum int {
   FAULT_EXTRA,  // line H sent after the last line
   FAULT_IDX3,  // a line of exposure index 3 in period line
   FAULT_CUT,  // every exposure stops at period line
-  FAULT_PAUSE  // the stream pauses arg cycles before period line
+  FAULT_PAUSE,  // the stream pauses arg cycles before period line
+  FAULT_EARLY  // line sent arg periods early, after the lines already there
 } ant_fault_e;
 
 class ant_fault;
@@ -382,6 +383,19 @@ class ant_sensor_frame;
               pos = periods[p+1].size();
               foreach (periods[p+1][j]) if (periods[p+1][j].exposure == f.exposure && pos > j) pos = j;
               periods[p+1].insert(pos, en);
+            end
+          end
+        end
+        FAULT_EARLY: begin
+          int p = f.line + offset(f.exposure);
+          if (p < n_periods && p - f.arg >= 0) begin
+            foreach (periods[p][j]) begin
+              if (periods[p][j].exposure == f.exposure && periods[p][j].line == f.line) begin
+                en = periods[p][j];
+                periods[p].delete(j);
+                periods[p-f.arg].push_back(en);
+                break;
+              end
             end
           end
         end

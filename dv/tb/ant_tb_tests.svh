@@ -179,6 +179,28 @@ class test_repair_late extends test_repair;
   endfunction
 endclass
 
+// Exposure 1 sends four lines in one exposure-0 period, three times, so its balance climbs to 9
+// and stays there until its lines run out. A line period of 2W + 64 holds the six lines of such
+// a period without delaying the next exposure-0 line.
+class test_ing_balance_high extends test_repair;
+  function new(ant_env e);
+    int ahead = 0;
+    super.new(e);
+    s1 = 16;
+    s2 = 2;
+    for (int y = 1; y < int'(cfg.height); y++) begin
+      if (y >= 4 && y < 16 && (y - 4) % 4 != 0) ahead++;
+      if (ahead > 0) faults.push_back(ant_fault::make(FAULT_EARLY, 1, y, ahead));
+    end
+  endfunction
+
+  virtual task body();
+    cfg.period = 2 * cfg.width + 64;
+    cfg.derive();
+    super.body();
+  endtask
+endclass
+
 class test_repair_short_long extends test_repair;
   function new(ant_env e);
     super.new(e);

@@ -332,3 +332,36 @@ class test_tables_reset extends ant_merge_test;
     expect_reference_used(5);
   endtask
 endclass
+
+// The knee ramp with RATIO1 = 0 in the first pair of frames and RATIO2 = 0 in the second. The
+// scene keeps the drawn ratio of the zeroed exposure, since the sensor pixels divide by it.
+class test_merge_zero_ratio extends test_merge_knee_ramp;
+  function new(ant_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame f;
+    real kept;
+    cfg.srandom(32'(env.seed));
+    draw_settings(3);
+    kept = scene.ratio[1];
+    cfg.ratio1 = 0;
+    setup();
+    scene.ratio[1] = kept;
+    ant_log::info($sformatf("frames 0 and 1: RATIO1 0 RATIO2 %0h", cfg.ratio2));
+    send(frame());
+    f = frame();
+    send(f);
+
+    draw_settings(3);
+    cfg.ratio2 = 0;
+    wait_period(f, int'(cfg.height) + 2);
+    env.write_set(cfg);
+    ant_log::info($sformatf("frames 2 and 3: RATIO1 %0h RATIO2 0", cfg.ratio1));
+    send(frame());
+    f = frame();
+    f.add(ant_fault::make(FAULT_FLAG, 1, 10, 4));
+    send(f);
+  endtask
+endclass
