@@ -209,6 +209,8 @@ def judge(row):
         return "equivalent" if prove_equal(row, work) else "not-proved"
     if row["test"].startswith("waived:"):
         return "waived"
+    if row["test"].startswith("known:"):
+        return "known-survivor"
     work, built = prepare(row)
     if not built:
         return "build-error"
@@ -221,12 +223,15 @@ def run(args):
     rows = [row for row in load() if not args.only or row["id"] in args.only.split(",")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(judge, rows))
-    killed = 0
+    killed = known = 0
     for row, verdict in zip(rows, verdicts):
         killed += verdict in ("killed", "equivalent", "waived")
+        known += verdict == "known-survivor"
         print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})")
-    print(f"{killed} passed, {len(rows) - killed} failed")
-    return 0 if killed == len(rows) else 1
+    # A listed survivor is reported but does not fail the run, like a listed failing test.
+    failed = len(rows) - killed - known
+    print(f"{killed} passed, {failed} failed, {known} skipped")
+    return 0 if failed == 0 else 1
 
 
 def explore(args):
