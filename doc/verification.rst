@@ -396,3 +396,15 @@ Not done yet:
 - The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
 - Each test runs one to four seeds.
 - ``tables_reset`` shows that the sigma and alpha tables read as zero after reset, since random initial state would otherwise differ from the model. No test reads a table bank while it is written, because that output is undefined.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with line and user coverage, runs every test and seed of the list and merges the data. Only files under ``rtl/`` count. A line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. Exclusions need a line in ``dv/coverage_waivers.txt`` with a reason, and there are none. On the 62 runs we measured 95.2% of lines and 99.0% of branches. ``ant_csr`` is lowest at 78.1% of lines, mostly its reset-value function, which the simulator evaluates at build time, and the STATUS and CNT_CLEAR registers, which no test reads or writes. The checkers hold no cover properties yet, so the cover points of this plan are not measured.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. The table was committed before any run, and later draws only added rows. Each row names the test that kills it, found by running the suite against the mutant. ``make mutants`` applies each row to a copy of the committed tree and runs that test. A build error or a wall-clock time-out never counts as a kill.
+
+Six rows are not killed by a test. M03 and M13 widen a zero extension whose extra bits the assignment drops, and eqy proves both equivalent to the original unit. M01 and M17 change reset values that the logic overwrites before it reads them, and they are waived with that reason. M06 and M27 survive every test and are listed as known survivors, which the run reports without failing. M06 changes a condition on exposure 0's flat roll-off level that never holds in the block, but eqy on ``ant_mrg_setup`` alone leaves its ratio inputs free. M27 changes the saturation of the exposure-1 and exposure-2 line balance at +63, which no test reaches.

@@ -61,16 +61,23 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 
 ## Measured results
 
+Figures come from `make ci` on a clean clone, which took about 35 minutes on 8 cores, unless another target is named.
+
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 46 of 46 runs pass, every output beat, reference word and counter against the model | all pass | `make test` |
+| Top-level tests | 62 of 62 runs pass, every output beat, reference word and event counter against the model | all pass | `make test` |
+| Unit testbenches | 9 of 9 runs pass (`ant_ing` 4 seeds, `ant_ref` 2, `ant_me` 3) | all pass | `make unit` |
 | Throughput at W = 3840, 4,259-cycle line period, three exposures, stagger 16 and 32, read latency 100 to 400 cycles | 276,480 input beats, no dropped line or pixel, two frames of 48 lines | no drop | `make test` (`throughput_4k`) |
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
 | Monotonic ramp across every knee | no falling step on 354 ramps | none | `make accuracy` |
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
 | PSNR gain after 8 static frames, TNR_OCC = 1023 | +4.25 dB | at least 4 dB | `make psnr` |
 | PSNR change in the moving region, TNR_OCC = 1023 | -0.01 dB | within 0.5 dB | `make psnr` |
-| Formal proofs | see the known issues | all proven | `make formal` |
+| Line and branch coverage of the RTL | 95.2% of lines and 99.0% of branches over all 62 runs, no exclusion; the lowest unit is `ant_csr` at 78.1% of lines | 90% | `make coverage` |
+| Formal proofs | 8 of 8 tasks proven (ingress geometry, data, slots and timeout bound unbounded, cover to depth 40, read bound and no read after a give-up by induction) | all proven | `make formal` |
+| Mutants | 30 rows: 24 killed by their test, 2 proved equivalent with eqy, 2 waived with a reason, 2 listed survivors | all killed, at most two waived | `make mutants` |
+| Setup slack at 575 MHz, slow corner, before placement, per unit | `ant_dpc`, `ant_mrg`, `ant_me` (delay line without the search), `ant_tnr`, `ant_ref` and `ant_csr` meet, `ant_ing` misses by 61 ps | no negative slack | `make synth-units` (outside CI) |
+| Cells per unit after synthesis | ing 74,309, dpc 115,139, mrg 351,726, me 32,367 (without the search), tnr 89,317, ref 213,396, csr 10,699, with 296 fakeram and regfile macros | | `make synth-units` (outside CI) |
 
 ## Known issues
 
@@ -81,6 +88,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 - With same-color mirroring at rows 1 and H-2 and columns 1 and W-2 a pixel counts among its own neighbours, so a pair along such a row or column is not detected.
 - Loss detection can misplace a lost line of exposure 1 or 2 within the last s_e periods of a frame, or when exposure 0 loses a line within one period of that exposure's frame start. Geometry stays exact and the frame is flagged.
 - The test plan's cover points are not measured, because the checkers hold no cover properties yet. Line and branch coverage are measured.
-- `make synth` of the whole design did not finish within an hour, and `make pnr` has not been run. Units are synthesized one at a time (`make synth-units`), with the port delays standing in for the paths between units.
+- `make synth` of the whole design did not finish within an hour, and `make pnr` has not been run. Units are synthesized one at a time (`make synth-units`), with the port delays standing in for the paths between units. The per-unit figures predate the motion search, which has not been synthesized.
 - `ant_ing` misses 575 MHz before placement by 61 ps (1,043 failing endpoints, `make synth-unit-ing`). The path runs from the port state through the line classification and slot allocation into the pool counters, 34 levels deep. It needs a register stage in the classification.
 - The throughput test covers two 48-line frames, not a full 2,160-line frame.
+- Two mutants survive and are listed in the table as known survivors: the exposure-0 flat-level condition in `ant_mrg_setup` (believed equivalent in the block, not proved) and the +63 saturation of the exposure-1 and exposure-2 line balance in `ant_ing`, which no test reaches. Two more are waived with a reason, and three are proved equivalent with eqy.
