@@ -3,7 +3,7 @@
 COV_DIR ?= $(BUILD)/cov
 COV_JOBS ?= 4
 COV_TIMEOUT ?= 600
-COV_TESTS ?= dv/tests/tests.txt
+COV_TESTS ?= $(TEST_LIST)
 COV_WAIVERS ?= dv/coverage_waivers.txt
 COV_BIN = $(COV_DIR)/obj/Vant_tb_top
 
@@ -25,7 +25,7 @@ $(COV_BIN): $(SIM_DEPS) dv/coverage.mk
 
 # Every run of the test list writes its own data file. A run without one stops the target, a
 # failed test only shows in the report.
-coverage: $(COV_BIN)
+coverage: $(COV_BIN) $(TEST_LIST)
 	@command -v verilator_coverage > /dev/null || (echo "coverage: no verilator_coverage"; exit 1)
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/logs $(COV_DIR)/annotate $(COV_DIR)/merged.dat
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs

@@ -30,8 +30,17 @@ $(SIM_BIN): $(SIM_DEPS)
 	verilator $(VERILATOR_SIM_FLAGS) -f $(ANT_F) $(SIM_SOURCES) > $(SIM_DIR)/build.log 2>&1 || \
 		(tail -40 $(SIM_DIR)/build.log; exit 1)
 
-test: $(SIM_BIN)
-	bash dv/tests/run_tests.sh $(SIM_BIN) $(SIM_DIR)/logs dv/tests/tests.txt \
+# The test list is the main list followed by the list of each test area.
+TEST_LISTS := dv/tests/tests.txt $(sort $(wildcard dv/tests/area_*.txt))
+TEST_LIST := $(SIM_DIR)/tests_all.txt
+
+.PHONY: $(TEST_LIST)
+$(TEST_LIST):
+	@mkdir -p $(SIM_DIR)
+	cat $(TEST_LISTS) > $@
+
+test: $(SIM_BIN) $(TEST_LIST)
+	bash dv/tests/run_tests.sh $(SIM_BIN) $(SIM_DIR)/logs $(TEST_LIST) \
 		dv/tests/known_failing.txt $(TEST_JOBS)
 
 # DENOISING FIGURES

@@ -61,7 +61,7 @@ CTRL.DPCS_EN, CTRL.DPCD_EN, CTRL.EXPN and DPC_CTRL.THRESHOLD are those of the fr
 Neighbourhood
 ~~~~~~~~~~~~~
 
-The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns x-2, x, x+2, without (y, x) itself. Columns outside the frame are mirrored, c < 0 becomes -c and c >= W becomes 2W-2-c. The rows a (above) and b (below) are chosen per lane, from the line number and from U(y+2), the lane's UNT bit of line y+2.
+The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns x-2, x, x+2, without (y, x) itself. A column outside the frame is reflected about the pixel, so column x-2 < 0 reads column x+2 and column x+2 >= W reads column x-2. The rows a (above) and b (below) are chosen per lane, from the line number and from U(y+2), the lane's UNT bit of line y+2.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +77,7 @@ The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns 
      - y-2
      - y-2
    * - y = 1, U(3) = 0
-     - 1
+     - 3
      - 3
    * - y = 1, U(3) = 1
      - 1
@@ -90,12 +90,12 @@ The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns 
      - 0
    * - y = H-2
      - H-4
-     - H-2
+     - H-4
    * - y = H-1
      - H-3
      - H-3
 
-Rows at the frame edges follow the same mirror as the columns (r < 0 becomes -r, r >= H becomes 2H-2-r), so at y = 1 and y = H-2 one outer row is the pixel's own row, and at x = 1 and x = W-2 one outer column is its own column. In these cases (y, x) itself is among the eight neighbours. An untrusted line y+2 is never used for line y, because its concealed value needs line y+4, which the six-line window does not yet hold when line y leaves. Such a row is replaced by the row above, as if it lay outside the frame.
+Rows at the frame edges are reflected about the pixel like the columns, so the row above line 1 is line 3 and the row below line H-2 is line H-4. The pixel is then never among its own neighbours, and a same-color pair on line 1, line H-2, column 1 or column W-2 is caught like any other. The one exception is line 1 with line 3 untrusted, where no other same-color line is usable and the pixel's own row stands in for both. An untrusted line y+2 is never used for line y, because its concealed value needs line y+4, which the six-line window does not yet hold when line y leaves. Such a row is replaced by the row above, as if it lay outside the frame.
 
 Rank rule
 ~~~~~~~~~

@@ -29,12 +29,15 @@ At the first beat of a frame (sideband SOF) we latch the shadow bank of that fra
    * - OCC
      - TNR_OCC[9:0]
      - Occlusion threshold on nd
-   * - wc, we, wd, sh
+   * - wc, we, wd
      - TNR_SPATIAL
-     - Spatial kernel weights and shift
-   * - H
-     - FRAME_SIZE[27:16]
-     - Frame height for the row mirroring
+     - Spatial kernel weights
+   * - EDGE
+     - TNR_EDGE[9:0]
+     - Largest normalized difference of a spatial neighbour that is averaged
+   * - W, H
+     - FRAME_SIZE
+     - Frame width and height for the window reflection
 
 Tables
 ------
@@ -73,19 +76,29 @@ The companded code q is the one the reference frame uses in DRAM:
 Spatial kernel
 --------------
 
-The kernel is a same-color 3x3 over the 5x5 window, taking lines y-2, y, y+2 and columns x-2, x, x+2:
+The kernel is an edge-preserving same-color 3x3 over the 5x5 window. It averages the centre with those of its eight same-color neighbours that lie within EDGE of it on the noise scale of the centre, so an edge or a fine line is not smeared into its surroundings. The neighbours are the edge taps P(y-2, x), P(y+2, x), P(y, x-2), P(y, x+2) and the diagonal taps P(y-2, x-2), P(y-2, x+2), P(y+2, x-2), P(y+2, x+2).
 
-- E = P(y-2, x) + P(y+2, x) + P(y, x-2) + P(y, x+2)
-- D = P(y-2, x-2) + P(y-2, x+2) + P(y+2, x-2) + P(y+2, x+2)
-- s = wc P(y, x) + we E + wd D, exact (it fits in 32 bits)
-- s_out = min(2^20 - 1, (s + t) >> sh), with t = 2^(sh-1) for sh > 0 and t = 0 for sh = 0
+For each neighbour n, with c = P(y, x) and isg the sigma entry of the pixel rule above:
 
-A line or column outside the frame is mirrored about the edge before it is read, so the tap keeps its color:
+- dn = min(65535, \|n - c\|)
+- nn = min(1023, (dn * isg) >> 12)
+- n is taken if nn <= EDGE
 
-- line r < 0 reads line -r, line r >= H reads line 2H - 2 - r,
-- column x < 0 reads column -x, column x >= W reads column 2W - 2 - x.
+Let kE and kD be the numbers of edge and diagonal taps taken, SE and SD their sums. Then:
 
-So line 0 uses line 2 for both outer rows, line 1 uses itself for its upper row, line H-2 uses itself for its lower row and line H-1 uses line H-3. Columns mirror the same way at both sides. The mirrored taps lie in the current frame, so the last lines of a frame come out without waiting for the next one.
+- s = wc c + we SE + wd SD, exact (it fits in 32 bits)
+- w = wc + we kE + wd kD, 12 bits
+- with w = 0, s_out = c
+- otherwise, with L the position of the leading one of w and m = w << (15 - L), a 16-bit mantissa with bit 15 set, s_out = min(2^20 - 1, (s * recip(m) + 2^(15+L)) >> (16 + L))
+
+``recip`` is the table-plus-Newton reciprocal of the merge unit, bit for bit, and recip(m) approximates 2^31 / m. The product s * recip(m) has at most 49 bits. Because recip underestimates by at most 7.4e-5, s_out can lie below the exact weighted mean by that fraction plus the rounding, which on a flat area at full scale is at most 78 codes.
+
+A tap outside the frame is reflected about the pixel, not about the frame edge, so the window never holds the centre pixel twice:
+
+- line y-2 < 0 reads line y+2, and line y+2 >= H reads line y-2,
+- column x-2 < 0 reads column x+2, and column x+2 >= W reads column x-2.
+
+So at line 1 the upper taps read line 3, and at line H-2 the lower taps read line H-4. Lines 0 and H-1 and columns 0 and W-1 read the same taps as a mirror about the edge would. Every reflected tap lies in the current frame, so the last lines of a frame come out without waiting for the next one.
 
 Reference path
 --------------

@@ -50,6 +50,8 @@ SADr has 23 bits. The tile's vector (mvx, mvy) is the candidate with the smalles
 Order of candidates
 -------------------
 
+Before ranking, the zero candidate is given a head start. In the coarse search SADc(0, 0) is replaced by max(0, SADc(0, 0) - ZC), and in the refine, when (0, 0) is a candidate, SADr(0, 0) is replaced by max(0, SADr(0, 0) - ZR), with ZC = ME_ZERO.COARSE and ZR = ME_ZERO.REFINE of the frame. The zero vector therefore stands unless another candidate beats it by more than the margin, so noise alone does not move a static scene's vectors. The replaced value is used only for the ranking.
+
 Both searches rank candidates by, in turn:
 
 #. the smaller SAD,
@@ -73,7 +75,7 @@ Every vector of a frame is zero, and we issue no refine request in that frame, w
 - the frame's decision from ``ant_ref`` has ``use_ref`` = 0 (no fill stream arrives then),
 - CTRL.ME_EN of the frame is 0.
 
-ME_EN, W and H come from the shadow bank of the frame's parity, latched at the first beat of the frame on the merged input, like the other units do.
+ME_EN, ME_ZERO, W and H come from the shadow bank of the frame's parity, latched at the first beat of the frame on the merged input, like the other units do.
 
 If the fill of a frame stops before its last line (a read error or read give-up in ``ant_ref``), every tile row that needs a reference line that never arrived gets zero vectors and no refine. The denoiser takes the spatial path for exactly those rows, so these vectors never change the output.
 

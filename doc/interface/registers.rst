@@ -41,7 +41,7 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
    * - 0x004
      - CTRL
      - RW, F
-     - 0x00000116
+     - 0x00001716
    * - 0x008
      - COMMAND
      - RW
@@ -86,6 +86,10 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
      - GHOST
      - RW, F
      - 0x00000900
+   * - 0x058
+     - ME_ZERO
+     - RW, F
+     - 0x04000040
    * - 0x060
      - TNR_CAP
      - RW, F
@@ -97,7 +101,11 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
    * - 0x068
      - TNR_SPATIAL
      - RW, F
-     - 0x04010204
+     - 0x00010204
+   * - 0x06C
+     - TNR_EDGE
+     - RW, F
+     - 0x00000030
    * - 0x070
      - REF_BASE_A
      - RW, F
@@ -221,12 +229,12 @@ Frame-level registers read back the working set, that is the last value written,
    * - CTRL
      - [9]
      - ME_EN
-     - 0
+     - 1
      - Motion search enable
    * - CTRL
      - [10]
      - GHOST_EN
-     - 0
+     - 1
      - Ghost test enable
    * - CTRL
      - [11]
@@ -236,7 +244,7 @@ Frame-level registers read back the working set, that is the last value written,
    * - CTRL
      - [12]
      - DPCD_EN
-     - 0
+     - 1
      - Dynamic defect detection enable
    * - COMMAND
      - [0]
@@ -303,6 +311,16 @@ Frame-level registers read back the working set, that is the last value written,
      - K2
      - 0x0900
      - Ghost test k squared, Q8.8
+   * - ME_ZERO
+     - [15:0]
+     - COARSE
+     - 64
+     - Margin by which a coarse candidate must beat the zero vector
+   * - ME_ZERO
+     - [31:16]
+     - REFINE
+     - 1024
+     - Margin by which a refine candidate must beat the zero vector
    * - TNR_CAP
      - [7:0]
      - CAP
@@ -318,11 +336,11 @@ Frame-level registers read back the working set, that is the last value written,
      - WC, WE, WD
      - 4, 2, 1
      - Spatial kernel weights of centre, edge and diagonal
-   * - TNR_SPATIAL
-     - [27:24]
-     - SHIFT
-     - 4
-     - Spatial kernel shift
+   * - TNR_EDGE
+     - [9:0]
+     - EDGE
+     - 48
+     - Largest normalized difference of a spatial neighbour that is still averaged, in sigma/16 units
    * - REF_BASE_A, REF_BASE_B
      - [31:12]
      - BASE

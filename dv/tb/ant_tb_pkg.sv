@@ -17,5 +17,11 @@ package ant_tb_pkg;
   `include "ant_tb_tests_perf.svh"
   `include "ant_tb_tests_mrg.svh"
   `include "ant_tb_tests_me.svh"
+  `include "ant_tb_area_ing.svh"
+  `include "ant_tb_area_me.svh"
+  `include "ant_tb_area_tnr.svh"
+  `include "ant_tb_area_dpc.svh"
+  `include "ant_tb_area_fault.svh"
+  `include "ant_tb_area_csr.svh"
   `include "ant_tb_runner.svh"
 endpackage

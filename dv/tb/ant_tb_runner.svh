@@ -1,3 +1,15 @@
+// TESTS OF THE AREA FILES
+function automatic ant_test find_area_test(string name, ant_env env);
+  ant_test t;
+  t = make_test_ing(name, env);
+  if (t == null) t = make_test_me(name, env);
+  if (t == null) t = make_test_tnr(name, env);
+  if (t == null) t = make_test_dpc(name, env);
+  if (t == null) t = make_test_fault(name, env);
+  if (t == null) t = make_test_csr(name, env);
+  return t;
+endfunction
+
 // RUNNER
 class ant_runner;
   virtual ant_sys_if sys;
@@ -221,8 +233,11 @@ class ant_runner;
         t = x;
       end
       default: begin
-        $display("TEST FAILED %s: no such test", name);
-        return;
+        t = find_area_test(name, env);
+        if (t == null) begin
+          $display("TEST FAILED %s: no such test", name);
+          return;
+        end
       end
     endcase
     ant_log::info($sformatf("test %s seed %0d", name, seed));
