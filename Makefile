@@ -36,6 +36,10 @@ elab:
 -include formal/formal.mk
 -include syn/synth.mk
 -include dv/accuracy/accuracy.mk
+-include dv/full_frame.mk
+-include dv/macros/macros.mk
+-include dv/gls/gls.mk
+-include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -6,8 +6,12 @@ TEST_JOBS ?= 2
 MODEL_F ?= dv/model/ant_model_pkg.sv
 RTL_INC ?= rtl/include
 
+# Unit checkers bound into the top-level build, by unit name.
+UNIT_CHECKED ?=
+UNIT_CHECKERS := $(addprefix dv/checkers/ant_,$(addsuffix _checker.sv,$(UNIT_CHECKED)))
 SIM_SOURCES := $(MODEL_F) dv/tb/ant_tb_if.sv dv/tb/ant_tb_pkg.sv \
-	dv/checkers/ant_top_checker.sv dv/tb/ant_tb_top.sv
+	dv/checkers/ant_top_checker.sv $(UNIT_CHECKERS) dv/checkers/ant_invariant_checker.sv \
+	dv/checkers/ant_cover_checker.sv dv/tb/ant_tb_top.sv
 SIM_DEPS := $(wildcard rtl/*/*.v rtl/include/*.vh dv/model/*.sv dv/model/*.svh dv/tb/*.sv \
 	dv/tb/*.svh dv/checkers/*.sv) $(ANT_F)
 SIM_BIN := $(SIM_DIR)/obj/Vant_tb_top

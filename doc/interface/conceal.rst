@@ -61,7 +61,7 @@ CTRL.DPCS_EN, CTRL.DPCD_EN, CTRL.EXPN and DPC_CTRL.THRESHOLD are those of the fr
 Neighbourhood
 ~~~~~~~~~~~~~
 
-The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns x-2, x, x+2, without (y, x) itself. A column outside the frame is reflected about the pixel, so column x-2 < 0 reads column x+2 and column x+2 >= W reads column x-2. The rows a (above) and b (below) are chosen per lane, from the line number and from U(y+2), the lane's UNT bit of line y+2.
+The neighbours of pixel (y, x) are the distinct positions at rows a, y, b and columns x-2, x, x+2, without (y, x) itself. In the middle of the frame these are eight pixels. A column outside the frame is reflected about the pixel, so column x-2 < 0 reads column x+2 and column x+2 >= W reads column x-2. The rows a (above) and b (below) are chosen per lane, from the line number and from U(y+2), the lane's UNT bit of line y+2.
 
 .. list-table::
    :header-rows: 1
@@ -95,16 +95,18 @@ The eight neighbours of pixel (y, x) are the pixels at rows a, y, b and columns 
      - H-3
      - H-3
 
-Rows at the frame edges are reflected about the pixel like the columns, so the row above line 1 is line 3 and the row below line H-2 is line H-4. The pixel is then never among its own neighbours, and a same-color pair on line 1, line H-2, column 1 or column W-2 is caught like any other. The one exception is line 1 with line 3 untrusted, where no other same-color line is usable and the pixel's own row stands in for both. An untrusted line y+2 is never used for line y, because its concealed value needs line y+4, which the six-line window does not yet hold when line y leaves. Such a row is replaced by the row above, as if it lay outside the frame.
+Rows at the frame edges are reflected about the pixel like the columns, so the row above line 1 is line 3 and the row below line H-2 is line H-4. Where a reflected row or column coincides with another one, its positions count once, so the pixel has five neighbours on an edge line or column (three in a corner), and two when a and b both equal y. A position is never counted twice and the pixel is never its own neighbour, so a same-color pair on line 1, line H-2, column 1 or column W-2, or in a corner, is caught like any other. An untrusted line y+2 is never used for line y, because its concealed value needs line y+4, which the six-line window does not yet hold when line y leaves. Such a row is replaced by the row above, as if it lay outside the frame.
 
 Rank rule
 ~~~~~~~~~
 
-Let n0 <= n1 <= ... <= n7 be the eight neighbour values in ascending order (duplicates kept) and T = DPC_CTRL.THRESHOLD. With P = O(y, x):
+Let k be the number of neighbours, n0 <= n1 <= ... <= n(k-1) their values in ascending order (equal values kept), i = (k-1) >> 1 and j = k >> 1, and T = DPC_CTRL.THRESHOLD. With P = O(y, x):
 
-- the pixel is hot if P > n6 + T,
+- the pixel is hot if P > n(k-2) + T,
 - the pixel is cold if P + T < n1,
-- M(y, x) = (n3 + n4 + 1) >> 1, the mean of the two middle neighbours rounded up.
+- M(y, x) = (ni + nj + 1) >> 1, the median of the neighbours, for even k the mean of the two middle ones rounded up.
+
+For k = 8 this is n6, n1 and (n3 + n4 + 1) >> 1.
 
 The sums are exact (13 bits). Because the test uses the second highest and second lowest neighbour, a pixel stays hot or cold when one of its eight neighbours is a defect too, so two adjacent same-color defects are both caught, horizontally, vertically or diagonally. A pixel cannot be hot and cold at once.
 

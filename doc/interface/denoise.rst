@@ -55,10 +55,10 @@ Let c = P(y, x), the current pixel, and r the reference pixel for the same posit
 
 Normalized difference:
 
-- d = min(65535, \|r - c\|).
+- d = \|r - c\|, 20 bits.
 - i = min(63, q >> 10), where q is the 16-bit companded code of c (below). This is the sigma index.
 - isg = sigma[SBANK][i].
-- nd = min(1023, (d * isg) >> 12), with the product taken to its full 32 bits.
+- nd = min(1023, (d * isg) >> 12), with the product taken to its full 36 bits.
 
 Blend:
 
@@ -80,8 +80,8 @@ The kernel is an edge-preserving same-color 3x3 over the 5x5 window. It averages
 
 For each neighbour n, with c = P(y, x) and isg the sigma entry of the pixel rule above:
 
-- dn = min(65535, \|n - c\|)
-- nn = min(1023, (dn * isg) >> 12)
+- dn = \|n - c\|, 20 bits
+- nn = min(1023, (dn * isg) >> 12), with the product taken to its full 36 bits
 - n is taken if nn <= EDGE
 
 Let kE and kD be the numbers of edge and diagonal taps taken, SE and SD their sums. Then:
@@ -89,9 +89,10 @@ Let kE and kD be the numbers of edge and diagonal taps taken, SE and SD their su
 - s = wc c + we SE + wd SD, exact (it fits in 32 bits)
 - w = wc + we kE + wd kD, 12 bits
 - with w = 0, s_out = c
+- with w = 2^L a power of two, s_out = min(2^20 - 1, (s + t) >> L), t = 2^(L-1) for L > 0 and t = 0 for L = 0
 - otherwise, with L the position of the leading one of w and m = w << (15 - L), a 16-bit mantissa with bit 15 set, s_out = min(2^20 - 1, (s * recip(m) + 2^(15+L)) >> (16 + L))
 
-``recip`` is the table-plus-Newton reciprocal of the merge unit, bit for bit, and recip(m) approximates 2^31 / m. The product s * recip(m) has at most 49 bits. Because recip underestimates by at most 7.4e-5, s_out can lie below the exact weighted mean by that fraction plus the rounding, which on a flat area at full scale is at most 78 codes.
+``recip`` is the table-plus-Newton reciprocal of the merge unit, bit for bit, and recip(m) approximates 2^31 / m. The product s * recip(m) has at most 49 bits. Because recip underestimates by at most 7.4e-5, s_out can lie below the exact weighted mean by that fraction plus the rounding, which on a flat area at full scale is at most 78 codes. A power of two is divided exactly, so a pixel whose neighbours are all left out keeps its value.
 
 A tap outside the frame is reflected about the pixel, not about the frame edge, so the window never holds the centre pixel twice:
 

@@ -50,7 +50,7 @@ SADr has 23 bits. The tile's vector (mvx, mvy) is the candidate with the smalles
 Order of candidates
 -------------------
 
-Before ranking, the zero candidate is given a head start. In the coarse search SADc(0, 0) is replaced by max(0, SADc(0, 0) - ZC), and in the refine, when (0, 0) is a candidate, SADr(0, 0) is replaced by max(0, SADr(0, 0) - ZR), with ZC = ME_ZERO.COARSE and ZR = ME_ZERO.REFINE of the frame. The zero vector therefore stands unless another candidate beats it by more than the margin, so noise alone does not move a static scene's vectors. The replaced value is used only for the ranking.
+Before ranking, the zero candidate is given a head start that grows with its own SAD, because the SAD of noise grows with the noise. With S = ME_ZERO.SHIFT of the frame, let rel(v) = v >> S for S > 0 and rel(v) = 0 for S = 0. In the coarse search SADc(0, 0) is replaced by max(0, SADc(0, 0) - rel(SADc(0, 0)) - ZC), and in the refine, when (0, 0) is a candidate, SADr(0, 0) is replaced by max(0, SADr(0, 0) - rel(SADr(0, 0)) - ZR), with ZC = ME_ZERO.COARSE and ZR = ME_ZERO.REFINE. The zero vector therefore stands unless another candidate beats it by the margin, so noise alone rarely moves a static scene's vectors. The replaced value is used only for the ranking. Once the coarse winner is not zero, the zero vector is no longer a refine candidate.
 
 Both searches rank candidates by, in turn:
 

@@ -89,7 +89,7 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
    * - 0x058
      - ME_ZERO
      - RW, F
-     - 0x04000040
+     - 0x14000040
    * - 0x060
      - TNR_CAP
      - RW, F
@@ -312,15 +312,20 @@ Frame-level registers read back the working set, that is the last value written,
      - 0x0900
      - Ghost test k squared, Q8.8
    * - ME_ZERO
-     - [15:0]
+     - [11:0]
      - COARSE
      - 64
-     - Margin by which a coarse candidate must beat the zero vector
+     - Fixed margin by which a coarse candidate must beat the zero vector
    * - ME_ZERO
-     - [31:16]
+     - [27:16]
      - REFINE
      - 1024
-     - Margin by which a refine candidate must beat the zero vector
+     - Fixed margin by which a refine candidate must beat the zero vector
+   * - ME_ZERO
+     - [30:28]
+     - SHIFT
+     - 1
+     - The margin also holds the zero vector's own SAD shifted right by SHIFT (0 turns this part off)
    * - TNR_CAP
      - [7:0]
      - CAP

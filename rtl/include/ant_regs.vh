@@ -92,7 +92,8 @@ localparam integer ANT_CFG_PITCH_W = 16;
 localparam integer ANT_CFG_WDOG_W = 16;
 localparam integer ANT_CFG_DEADLINE_W = 20;
 localparam integer ANT_CFG_DPC_THR_W = 12;
-localparam integer ANT_CFG_ME_ZERO_W = 16;
+localparam integer ANT_CFG_ME_ZERO_W = 12;
+localparam integer ANT_CFG_ZSH_W = 3;
 localparam integer ANT_CFG_EDGE_W = 10;
 
 // FRAME-LEVEL CONFIGURATION BUNDLE, FIELD OFFSETS
@@ -143,5 +144,6 @@ localparam integer ANT_CFG_DEADLINE_LSB = ANT_CFG_WR_WDOG_LSB + ANT_CFG_WDOG_W;
 localparam integer ANT_CFG_DPC_THR_LSB = ANT_CFG_DEADLINE_LSB + ANT_CFG_DEADLINE_W;
 localparam integer ANT_CFG_ZC_LSB = ANT_CFG_DPC_THR_LSB + ANT_CFG_DPC_THR_W;
 localparam integer ANT_CFG_ZR_LSB = ANT_CFG_ZC_LSB + ANT_CFG_ME_ZERO_W;
-localparam integer ANT_CFG_EDGE_LSB = ANT_CFG_ZR_LSB + ANT_CFG_ME_ZERO_W;
+localparam integer ANT_CFG_ZSH_LSB = ANT_CFG_ZR_LSB + ANT_CFG_ME_ZERO_W;
+localparam integer ANT_CFG_EDGE_LSB = ANT_CFG_ZSH_LSB + ANT_CFG_ZSH_W;
 localparam integer ANT_CFG_W = ANT_CFG_EDGE_LSB + ANT_CFG_EDGE_W;

@@ -1,0 +1,1 @@
+// Cover points of the test plan, bound into the design.

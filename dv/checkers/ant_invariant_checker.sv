@@ -1,0 +1,1 @@
+// Invariants of the reference and the blend, bound into the units.
