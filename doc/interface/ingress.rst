@@ -70,7 +70,7 @@ Exposure 0 is the time base. We keep C0, the number of exposure-0 line starts of
 
 Exposure e > 0 (e < N):
 
-- Its frame start is accepted if C0 is at most the exposure's window in the cycle of the beat (counting a virtual start in that cycle). The line is line 0, the exposure is started, and its stagger s_e = C0 - 1 is the exposure-0 line index current at its frame start (s_0 = 0). Otherwise EV_SOF_REJECT and EV_LINE_DROP pulse, the line is dropped, and the exposure stays unstarted for the rest of the frame.
+- Its frame start is accepted if C0 is at most the exposure's window in the cycle of the beat (counting a virtual start in that cycle). The line is line 0, the exposure is started, and its stagger s_e = C0 - 1 is the exposure-0 line index current at its frame start (s_0 = 0), unless the frame start is moved to the next period (below). Otherwise EV_SOF_REJECT and EV_LINE_DROP pulse, the line is dropped, and the exposure stays unstarted for the rest of the frame.
 - A second frame start of a started exposure in the same frame is dropped (EV_LINE_DROP) and takes no number.
 - Every other line start of a started exposure takes the next index in order (1, 2, ...), even if the line is then dropped.
 - A line of an unstarted exposure is dropped (EV_LINE_DROP).
@@ -96,7 +96,9 @@ Here s'_1 = s_1 if exposure 1's frame start has been accepted in this frame, and
 Line timer and virtual starts
 -----------------------------
 
-A line timer runs while a frame is open and not timed out. If the last exposure-0 line start, real or virtual, was in cycle t, a virtual exposure-0 line start happens in cycle t + LTO unless a real exposure-0 line starts in cycles t+1 to t+LTO. A virtual start increments C0, so the index it skips is declared missing, and a real exposure-0 line arriving later gets the next index. The timer keeps running after line H-1 until the frame closes. LTO = 0 disables the timer. A beat in the cycle of a virtual start is handled after it, and no virtual start happens in the cycle of a frame timeout.
+A line timer runs while a frame is open and not timed out. If the last exposure-0 line start, real or virtual, was in cycle t, a virtual exposure-0 line start happens in cycle t + L unless a real exposure-0 line starts in cycles t+1 to t+L. A virtual start increments C0, so the index it skips is declared missing, and a real exposure-0 line arriving later gets the next index. The timer keeps running after line H-1 until the frame closes. LTO = 0 disables the timer. A beat in the cycle of a virtual start is handled after it, and no virtual start happens in the cycle of a frame timeout.
+
+The interval L is LTO while C0 < H. Once C0 >= H, exposure 0 has no line left to lose, and L becomes the measured line period P if the frame has one. P is the length in cycles of the most recent period of the frame that both began and ended with a real exposure-0 line start (the opening frame start counts as one, and so does every exposure-0 line start of the rules above, extra or discarded lines included). Without such a period L stays LTO. The virtual starts after exposure 0's last line then fall on the sensor's own period boundaries, and the balance below keeps working for the lines of exposures 1 and 2 that follow it.
 
 LTO must exceed the longest exposure-0 line period and stay below twice the shortest. We use 1.5 line periods.
 
@@ -104,6 +106,14 @@ Periods and lost lines of exposures 1 and 2
 -------------------------------------------
 
 Period j is the time from exposure-0 line start j to line start j+1 (real or virtual). A started exposure e > 0 expects one line start per period, beginning with the period of its frame start. For each such exposure we keep a balance B, the number of its line starts minus the number of its periods that have ended, and the count c of its line starts in the current period. Its frame start sets B = 0 and c = 1.
+
+A frame start can fall in a period that exposure 0 ended with a virtual start because it lost the line of the frame start's own period. The frame start is then moved to the next period if all of these hold:
+
+- the period began with a real exposure-0 line start in cycle t0 and P is known,
+- the frame start came in cycle t0 + P - floor(P/8) or later,
+- the period ends with a virtual start.
+
+At that virtual start B and c of the exposure keep their values, and its stagger s_e grows by one (for exposure 1 this also widens exposure 2's window). A frame start in the cycle of a virtual start already belongs to the new period and is never moved.
 
 At each exposure-0 line start (the end of a period):
 
@@ -117,7 +127,7 @@ A line that starts with c = 0 while B < 0 is held: the aligner does not release 
 
 A started exposure e > 0 also has its line y declared missing once C0 >= y + s_e + 3 (backstop). The line's period is y + s_e and it may start one period late, so it is declared missing at the start of the period after that, in the same cycle as by the balance rule. A line numbered y that arrives after that is dropped (EV_LINE_DROP) and takes no slot. Unstarted exposures follow the window table above.
 
-Loss detection has two known blind spots. After exposure 0's last line the periods stretch to LTO while the other exposures keep their line period, so their balance runs positive. A line of exposure e lost within the last s_e periods can then go undetected, and the later lines of that exposure shift by one. Likewise, when exposure 0 loses a line within about one period of exposure e's frame start, the virtual start moves the period boundary by up to half a period, and the later lines of exposure e can shift by one. The line geometry is still exact, and the frame carries FAULT, because in both cases a line is declared missing.
+Both the tail interval P and the moved frame start infer a period boundary from timing. They find the loss only if the sensor keeps its line period after exposure 0's last line and starts the lines of exposures 1 and 2 after the boundary they belong to. If it drifts by more than the free part of a period, a lost line of exposure e can still go undetected and the later lines of that exposure shift by one. The line geometry stays exact and the frame carries FAULT, because a line is then declared missing at the end of the frame.
 
 Port drops
 ----------
