@@ -123,6 +123,8 @@ At each exposure-0 line start (the end of a period):
 
 A lost line therefore leaves the balance at -1 through the following period, whose single line is moved up by one. A late line comes with the on-time line in the same period, the balance returns to 0, and both keep their order. A period split by a virtual start can hold two lines and the next none, which also leaves the balance at 0. In the single-loss case this is the rule "an empty period followed by a period with exactly one line".
 
+Both counts are bounded. c stops at 2, so a period adds at most 1 to B however many lines it holds, and B saturates at -64 and +63. B reaches +63 only when an exposure runs 63 lines ahead of its stagger, and -64 only when it sends no line for 64 periods.
+
 A line that starts with c = 0 while B < 0 is held: the aligner does not release it before the next exposure-0 line start or a second line start of the same exposure in that period, because its number is not final. Lines of exposure 0 are never held.
 
 A started exposure e > 0 also has its line y declared missing once C0 >= y + s_e + 3 (backstop). The line's period is y + s_e and it may start one period late, so it is declared missing at the start of the period after that, in the same cycle as by the balance rule. A line numbered y that arrives after that is dropped (EV_LINE_DROP) and takes no slot. Unstarted exposures follow the window table above.
