@@ -3,6 +3,9 @@ rtl/common/ant_reset_sync.v
 rtl/common/ant_ram_sp.v
 rtl/common/ant_ram_1r1w.v
 rtl/common/ant_fifo.v
+rtl/ing/ant_ing_balance.v
+rtl/ing/ant_ing_timer.v
+rtl/ing/ant_ing_gather.v
 rtl/ing/ant_ing_port.v
 rtl/ing/ant_ing_pool.v
 rtl/ing/ant_ing_align.v

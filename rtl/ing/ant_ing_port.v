@@ -64,10 +64,10 @@ module ant_ing_port #(
     output wire [         1:0] ing_hl_set,
     output wire [2*SLOT_W-1:0] ing_hl_slot,
     output wire [        23:0] ing_hl_line,
-    output reg                 ing_wa_valid,
-    output reg  [  SLOT_W-1:0] ing_wa_slot,
-    output reg  [  ADDR_W-1:0] ing_wa_addr,
-    output reg  [       191:0] ing_wa_data,
+    output wire                ing_wa_valid,
+    output wire [  SLOT_W-1:0] ing_wa_slot,
+    output wire [  ADDR_W-1:0] ing_wa_addr,
+    output wire [       191:0] ing_wa_data,
     output wire                ing_wb_valid,
     output wire [  SLOT_W-1:0] ing_wb_slot,
     output wire [  ADDR_W-1:0] ing_wb_addr,
@@ -110,131 +110,163 @@ module ant_ing_port #(
   end
 
   // FRAME STATE
-  reg                            open_q;
-  reg                            tout_q;
-  reg                            par_q;
-  reg                            next_par_q;
-  reg                            fault_q;
-  reg        [              7:0] words_q;
-  reg        [             11:0] height_q;
-  reg        [              1:0] expn_q;
-  reg        [ANT_CFG_FTO_W-1:0] fto_q;
-  reg        [ANT_CFG_LTO_W-1:0] lto_q;
-  reg        [     ING_C0_W-1:0] c0_q;
-  reg        [ANT_CFG_LTO_W-1:0] line_timer_q;
-  reg        [ANT_CFG_FTO_W-1:0] frame_timer_q;
-  reg        [              2:0] drop_mode_q;
+  reg                         open_q;
+  reg                         tout_q;
+  reg                         par_q;
+  reg                         next_par_q;
+  reg                         fault_q;
+  reg        [           7:0] words_q;
+  reg        [          11:0] height_q;
+  reg        [           1:0] expn_q;
+  reg        [  ING_C0_W-1:0] c0_q;
+  reg        [           2:0] drop_mode_q;
 
   // EXPOSURES 1 AND 2, INDEX e-1
-  reg        [              1:0] started_q;
-  reg        [     ING_C0_W-1:0] next_q        [0:1];
-  reg        [   ING_STAG_W-1:0] backstop_q    [0:1];
-  reg        [   ING_STAG_W-1:0] window2_q;
-  reg signed [    ING_BAL_W-1:0] balance_q     [0:1];
-  reg        [              1:0] period_cnt_q  [0:1];
-  reg        [              1:0] held_q;
-  reg        [       SLOT_W-1:0] held_slot_q   [0:1];
+  reg        [           1:0] started_q;
+  reg        [  ING_C0_W-1:0] next_q        [0:1];
+  reg        [ING_STAG_W-1:0] backstop_q    [0:1];
+  reg        [ING_STAG_W-1:0] window2_q;
+  reg signed [ ING_BAL_W-1:0] balance_q     [0:1];
+  reg        [           1:0] period_cnt_q  [0:1];
+  reg        [           1:0] held_q;
+  reg        [    SLOT_W-1:0] held_slot_q   [0:1];
+  reg        [           1:0] sof_late_q;
 
   // LINE IN PROGRESS
-  reg                            cur_active_q;
-  reg        [              1:0] cur_exp_q;
-  reg                            cur_store_q;
-  reg        [       SLOT_W-1:0] cur_slot_q;
-  reg        [              9:0] cur_beats_q;
-  reg                            cur_flag_q;
-  reg        [            143:0] gather_q;
+  reg                         cur_active_q;
+  reg        [           1:0] cur_exp_q;
+  reg                         cur_store_q;
+  reg        [    SLOT_W-1:0] cur_slot_q;
+  reg        [           9:0] cur_beats_q;
+  reg                         cur_flag_q;
 
   // EVENT SERIALIZERS
-  reg        [              1:0] pad_pend_q;
-  reg        [              1:0] flag_pend_q;
-  reg        [              8:0] ev_q;
+  reg        [           1:0] pad_pend_q;
+  reg        [           1:0] flag_pend_q;
+  reg        [           8:0] ev_q;
 
   // BEAT CLASSIFICATION
-  wire       [              9:0] line_beats;
-  wire                           active;
-  wire                           line_start;
-  wire                           cont_beat;
-  wire                           exp0_start;
-  wire                           virtual_start;
-  wire                           timeout_fire;
-  wire                           boundary;
-  wire       [     ING_C0_W-1:0] c0_eff;
-  wire       [   ING_STAG_W-1:0] c0_low;
-  wire                           sof0;
-  wire                           open_new;
-  wire                           frame_drop;
+  wire                        active;
+  wire                        line_start;
+  wire                        cont_beat;
+  wire                        exp0_start;
+  wire                        virtual_due;
+  wire                        virtual_start;
+  wire                        timeout_fire;
+  wire                        boundary;
+  wire       [ING_STAG_W-1:0] c0_low;
+  wire                        sof0;
+  wire                        open_new;
+  wire                        frame_drop;
 
-  // The opening beat is stored before the frame's width is latched.
-  assign line_beats = open_new ? {cfg_width[ANT_CFG_WIDTH_W-1:4], 2'b00} : {words_q, 2'b00};
   assign active = open_q && !tout_q;
   assign line_start = in_valid_q && (!cur_active_q || in_sof_q || in_exp_q != cur_exp_q);
   assign cont_beat = in_valid_q && !line_start;
   assign exp0_start = line_start && in_exp_q == 2'd0 && active;
-  assign timeout_fire  = active && fto_q != {ANT_CFG_FTO_W{1'b0}} && !in_valid_q
-      && frame_timer_q == fto_q - 1'b1;
-  assign virtual_start = active && lto_q != {ANT_CFG_LTO_W{1'b0}} && !exp0_start && !timeout_fire
-      && line_timer_q == lto_q - 1'b1;
+  assign virtual_start = virtual_due && !exp0_start && !timeout_fire;
   assign boundary = exp0_start || virtual_start;
-  assign c0_eff = (virtual_start && c0_q != {ING_C0_W{1'b1}}) ? c0_q + 1'b1 : c0_q;
-  assign c0_low = c0_eff[ING_STAG_W-1:0];
   assign sof0 = line_start && in_exp_q == 2'd0 && in_sof_q;
   assign open_new = sof0 && !open_q && cfg_en;
   assign frame_drop = sof0 && open_q;
 
-  // PERIOD BOUNDARY, EXPOSURES 1 AND 2
-  reg                        rn_do       [0:1];
-  reg        [ ING_C0_W-1:0] rn_line     [0:1];
-  reg        [ ING_C0_W-1:0] next_b      [0:1];
-  reg signed [ING_BAL_W-1:0] balance_b   [0:1];
-  reg        [          1:0] period_cnt_b[0:1];
-  reg signed [ING_BAL_W+1:0] bal_sum;
-  reg signed [ING_BAL_W+1:0] bal_neg;
-  reg        [ ING_C0_W-1:0] rn_target;
+  // TIMERS
+  wire tail;
+  wire late_start;
 
-  always @(*) begin : period_boundary
-    integer i;
-    for (i = 0; i < 2; i = i + 1) begin
-      bal_sum = {{2{balance_q[i][ING_BAL_W-1]}}, balance_q[i]} +
-          $signed({{ING_BAL_W{1'b0}}, period_cnt_q[i]}) - 1;
-      bal_neg = -bal_sum;
-      rn_target = next_q[i] - 1'b1 + {{(ING_C0_W - ING_BAL_W - 2) {1'b0}}, bal_neg};
-      if (rn_target > {1'b0, height_q} - 1'b1) begin
-        rn_target = {1'b0, height_q} - 1'b1;
-      end
-      rn_do[i]        = boundary && started_q[i] && period_cnt_q[i] == 2'd1 && bal_sum < 0
-          && next_q[i] < {1'b0, height_q};
-      rn_line[i] = rn_target;
-      next_b[i] = rn_do[i] ? rn_target + 1'b1 : next_q[i];
-      period_cnt_b[i] = boundary ? 2'd0 : period_cnt_q[i];
-      if (!boundary) begin
-        balance_b[i] = balance_q[i];
-      end else if (rn_do[i]) begin
-        balance_b[i] = {ING_BAL_W{1'b0}};
-      end else if (bal_sum < -(2 ** (ING_BAL_W - 1))) begin
-        balance_b[i] = {1'b1, {(ING_BAL_W - 1) {1'b0}}};
-      end else if (bal_sum > 2 ** (ING_BAL_W - 1) - 1) begin
-        balance_b[i] = {1'b0, {(ING_BAL_W - 1) {1'b1}}};
-      end else begin
-        balance_b[i] = bal_sum[ING_BAL_W-1:0];
-      end
+  assign tail = c0_q >= {1'b0, height_q};
+
+  ant_ing_timer u_timer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tim_open       (open_new),
+      .tim_cfg_fto    (cfg_fto),
+      .tim_cfg_lto    (cfg_lto),
+      .tim_active     (active),
+      .tim_beat       (in_valid_q),
+      .tim_exp0_start (exp0_start),
+      .tim_boundary   (boundary),
+      .tim_tail       (tail),
+      .tim_virtual_due(virtual_due),
+      .tim_timeout    (timeout_fire),
+      .tim_late       (late_start)
+  );
+
+  // A line of exposure 1 or 2 never starts with exposure 0, and a beat stops the timeout, so
+  // a virtual start due in its cycle always happens. The checks of such a line are made for
+  // both outcomes from the registers, and virtual_due only picks one at the end, which keeps
+  // the adders and compares off the path through line_start.
+  wire [ING_C0_W-1:0] c0_inc;
+
+  assign c0_inc = (c0_q != {ING_C0_W{1'b1}}) ? c0_q + 1'b1 : c0_q;
+  assign c0_low = virtual_due ? c0_inc[ING_STAG_W-1:0] : c0_q[ING_STAG_W-1:0];
+
+  // PERIOD BOUNDARY, EXPOSURES 1 AND 2
+  wire        [          1:0] rn_do;
+  wire        [          1:0] moved;
+  wire        [ ING_C0_W-1:0] rn_line     [0:1];
+  wire        [ ING_C0_W-1:0] next_b      [0:1];
+  wire signed [ING_BAL_W-1:0] balance_b   [0:1];
+  wire        [          1:0] period_cnt_b[0:1];
+  wire        [ ING_C0_W-1:0] idx_due     [0:1];
+  wire        [          1:0] drop_due;
+  wire        [          1:0] hold_due;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : gen_balance
+      ant_ing_balance u_balance (
+          .bal_started      (started_q[g]),
+          .bal_height       (height_q),
+          .bal_c0           (c0_q),
+          .bal_c0_inc       (c0_inc),
+          .bal_next         (next_q[g]),
+          .bal_backstop     (backstop_q[g]),
+          .bal_balance      (balance_q[g]),
+          .bal_count        (period_cnt_q[g]),
+          .bal_late         (sof_late_q[g]),
+          .bal_exp0_start   (exp0_start),
+          .bal_virtual_due  (virtual_due),
+          .bal_virtual_start(virtual_start),
+          .bal_renumber     (rn_do[g]),
+          .bal_line         (rn_line[g]),
+          .bal_next_b       (next_b[g]),
+          .bal_balance_b    (balance_b[g]),
+          .bal_count_b      (period_cnt_b[g]),
+          .bal_moved        (moved[g]),
+          .bal_idx          (idx_due[g]),
+          .bal_drop         (drop_due[g]),
+          .bal_hold         (hold_due[g])
+      );
     end
-  end
+  endgenerate
+
+  // NUMBERED LINE CHECKS
+  // Exposure 2's window grows with a moved frame start of exposure 1, as C0 does.
+  wire [11:0] x_idx;
+  wire        x_sof_ok;
+  wire        x_drop;
+  wire        x_hold;
+  wire        sof1_ok;
+  wire        sof2_ok;
+
+  assign x_idx = in_exp_q == 2'd2 ? idx_due[1][11:0] : idx_due[0][11:0];
+  assign x_drop = in_exp_q == 2'd2 ? drop_due[1] : drop_due[0];
+  assign x_hold = in_exp_q == 2'd2 ? hold_due[1] : hold_due[0];
+  assign sof1_ok = virtual_due ? c0_inc <= ING_WINDOW1 : c0_q <= ING_WINDOW1;
+  assign sof2_ok = virtual_due && !sof_late_q[0] ?
+      c0_inc <= {{(ING_C0_W - ING_STAG_W) {1'b0}}, window2_q} :
+      c0_q <= {{(ING_C0_W - ING_STAG_W) {1'b0}}, window2_q};
+  assign x_sof_ok = in_exp_q == 2'd2 ? sof2_ok : sof1_ok;
 
   // LINE START DECISION
-  reg                   drop_line;
-  reg                   silent_line;
-  reg                   store_line;
-  reg                   sof_reject;
-  reg                   sof_accept;
-  reg                   numbered;
-  reg  [          11:0] start_idx;
-  reg                   start_hold;
-  reg  [  ING_C0_W-1:0] x_idx;
-  reg  [  ING_C0_W-1:0] x_limit;
-  reg  [  ING_C0_W-1:0] x_window;
-  wire [ING_STAG_W-1:0] x_backstop;
-
-  assign x_backstop = in_exp_q == 2'd2 ? backstop_q[1] : backstop_q[0];
+  reg        drop_line;
+  reg        silent_line;
+  reg        store_line;
+  reg        sof_reject;
+  reg        sof_accept;
+  reg        numbered;
+  reg [11:0] start_idx;
+  reg        start_hold;
 
   always @(*) begin
     drop_line   = 1'b0;
@@ -245,9 +277,6 @@ module ant_ing_port #(
     numbered    = 1'b0;
     start_idx   = 12'd0;
     start_hold  = 1'b0;
-    x_idx       = in_exp_q == 2'd2 ? next_b[1] : next_b[0];
-    x_limit     = x_idx + {{(ING_C0_W - ING_STAG_W) {1'b0}}, x_backstop};
-    x_window    = in_exp_q == 2'd2 ? {{(ING_C0_W - ING_STAG_W) {1'b0}}, window2_q} : ING_WINDOW1;
     if (line_start) begin
       if (in_exp_q == 2'd3) begin
         drop_line = 1'b1;
@@ -275,7 +304,7 @@ module ant_ing_port #(
       end else if (in_sof_q) begin
         if (started_q[in_exp_q-1]) begin
           drop_line = 1'b1;
-        end else if (c0_eff <= x_window) begin
+        end else if (x_sof_ok) begin
           sof_accept = 1'b1;
           store_line = 1'b1;
         end else begin
@@ -286,12 +315,12 @@ module ant_ing_port #(
         drop_line = 1'b1;
       end else begin
         numbered  = 1'b1;
-        start_idx = x_idx[11:0];
-        if (x_idx >= {1'b0, height_q} || x_limit <= c0_eff) begin
+        start_idx = x_idx;
+        if (x_drop) begin
           drop_line = 1'b1;
         end else begin
           store_line = 1'b1;
-          start_hold = period_cnt_b[in_exp_q-1] == 2'd0 && balance_b[in_exp_q-1] < 0;
+          start_hold = x_hold;
         end
       end
     end
@@ -304,11 +333,17 @@ module ant_ing_port #(
   assign alloc     = store_line && pool_free_any;
 
   // LINE ENDS
+  // A line start is beat 0, so its end tags depend only on whether the width is zero. The
+  // opening beat is stored before the frame's width is latched. A stored line in progress always
+  // belongs to the open frame, so its end uses the latched width.
+  wire [9:0] frame_beats;
+  wire       start_words;
+  wire [9:0] cont_total;
+  wire       cont_in_line;
   wire       old_end;
   wire       old_end_store;
   wire       new_beat_store;
   wire [9:0] beat_idx;
-  wire [9:0] beats_total;
   wire       beat_in_line;
   wire       end_a;
   wire       end_a_flag;
@@ -318,45 +353,42 @@ module ant_ing_port #(
   wire       end_b_trunc;
   wire       end_b_flag;
 
-  assign old_end        = cur_active_q && (line_start || timeout_fire);
-  assign old_end_store  = old_end && cur_store_q;
+  assign frame_beats = {words_q, 2'b00};
+  assign start_words = open_new ? |cfg_width[ANT_CFG_WIDTH_W-1:4] : |words_q;
+  assign cont_total = cur_beats_q + 1'b1;
+  assign cont_in_line = cur_beats_q < frame_beats;
+
+  assign old_end = cur_active_q && (line_start || timeout_fire);
+  assign old_end_store = old_end && cur_store_q;
   assign new_beat_store = line_start ? alloc : (cont_beat && cur_store_q);
-  assign beat_idx       = line_start ? 10'd0 : cur_beats_q;
-  assign beats_total    = beat_idx + 1'b1;
-  assign beat_in_line   = beat_idx < line_beats;
-  assign end_a          = new_beat_store && in_last_q;
-  assign end_a_flag     = (line_start ? 1'b0 : cur_flag_q) || in_err_q;
-  assign end_a_pad      = beats_total < line_beats;
-  assign end_a_trunc    = beats_total > line_beats;
-  assign end_b_pad      = 1'b1;
-  assign end_b_trunc    = cur_beats_q > line_beats;
-  assign end_b_flag     = cur_flag_q;
+  assign beat_idx = line_start ? 10'd0 : cur_beats_q;
+  assign beat_in_line = line_start ? start_words : cont_in_line;
+  assign end_a = new_beat_store && in_last_q;
+  assign end_a_flag = (line_start ? 1'b0 : cur_flag_q) || in_err_q;
+  assign end_a_pad = line_start ? start_words : cont_total < frame_beats;
+  assign end_a_trunc = line_start ? !start_words : cont_total > frame_beats;
+  assign end_b_pad = 1'b1;
+  assign end_b_trunc = cur_beats_q > frame_beats;
+  assign end_b_flag = cur_flag_q;
 
-  assign ing_ea_valid   = end_a;
-  assign ing_ea_slot    = line_start ? pool_free_slot : cur_slot_q;
-  assign ing_ea_count   = beat_in_line ? beats_total : line_beats;
-  assign ing_ea_tags    = {end_a_pad || end_a_flag, end_a_pad || end_a_trunc || end_a_flag};
-  assign ing_eb_valid   = old_end_store;
-  assign ing_eb_slot    = cur_slot_q;
-  assign ing_eb_count   = end_b_trunc ? line_beats : cur_beats_q;
-  assign ing_eb_tags    = {end_b_pad || end_b_flag, 1'b1};
-
-  // Flush the partial last word of a line that ends without tlast straight from the gather
-  // register, before the next line's first beat overwrites lane 0.
-  assign ing_wb_valid   = old_end_store && cur_beats_q[1:0] != 2'd0 && cur_beats_q < line_beats;
-  assign ing_wb_slot    = cur_slot_q;
-  assign ing_wb_addr    = cur_beats_q[ADDR_W+1:2];
-  assign ing_wb_data    = {48'd0, gather_q};
+  assign ing_ea_valid = end_a;
+  assign ing_ea_slot = line_start ? pool_free_slot : cur_slot_q;
+  assign ing_ea_count   = line_start ? {9'd0, start_words}
+      : (cont_in_line ? cont_total : frame_beats);
+  assign ing_ea_tags = {end_a_pad || end_a_flag, end_a_pad || end_a_trunc || end_a_flag};
+  assign ing_eb_valid = old_end_store;
+  assign ing_eb_slot = cur_slot_q;
+  assign ing_eb_count = end_b_trunc ? frame_beats : cur_beats_q;
+  assign ing_eb_tags = {end_b_pad || end_b_flag, 1'b1};
 
   // SLOT REQUESTS
-  assign ing_al_valid   = alloc;
-  assign ing_al_slot    = pool_free_slot;
-  assign ing_al_exp     = in_exp_q;
-  assign ing_al_line    = start_idx;
-  assign ing_al_hold    = start_hold;
+  assign ing_al_valid = alloc;
+  assign ing_al_slot = pool_free_slot;
+  assign ing_al_exp = in_exp_q;
+  assign ing_al_line = start_idx;
+  assign ing_al_hold = start_hold;
 
   wire [1:0] second_line;
-  genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : gen_hold
       assign second_line[g] = line_start && numbered && in_exp_q == g + 1 && !boundary
@@ -369,34 +401,29 @@ module ant_ing_port #(
   endgenerate
 
   // GATHER AND WORD WRITE
-  reg [191:0] word_next;
-
-  always @(*) begin
-    word_next = {in_data_q, gather_q};
-    case (beat_idx[1:0])
-      2'd0: word_next[47:0] = in_data_q;
-      2'd1: word_next[95:48] = in_data_q;
-      2'd2: word_next[143:96] = in_data_q;
-      default: word_next[191:144] = in_data_q;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (new_beat_store && beat_in_line) begin
-      gather_q <= word_next[143:0];
-    end
-    ing_wa_slot <= ing_ea_slot;
-    ing_wa_addr <= beat_idx[ADDR_W+1:2];
-    ing_wa_data <= word_next;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_wa_valid <= 1'b0;
-    end else begin
-      ing_wa_valid <= new_beat_store && beat_in_line && (beat_idx[1:0] == 2'd3 || in_last_q);
-    end
-  end
+  ant_ing_gather #(
+      .SLOT_W(SLOT_W),
+      .ADDR_W(ADDR_W)
+  ) u_gather (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .gat_store    (new_beat_store && beat_in_line),
+      .gat_last     (in_last_q),
+      .gat_data     (in_data_q),
+      .gat_beat     (beat_idx),
+      .gat_slot     (ing_ea_slot),
+      .gat_cut      (old_end_store && cont_in_line),
+      .gat_cut_beats(cur_beats_q),
+      .gat_cut_slot (cur_slot_q),
+      .ing_wa_valid (ing_wa_valid),
+      .ing_wa_slot  (ing_wa_slot),
+      .ing_wa_addr  (ing_wa_addr),
+      .ing_wa_data  (ing_wa_data),
+      .ing_wb_valid (ing_wb_valid),
+      .ing_wb_slot  (ing_wb_slot),
+      .ing_wb_addr  (ing_wb_addr),
+      .ing_wb_data  (ing_wb_data)
+  );
 
   // STATE UPDATE
   wire [1:0] pad_new;
@@ -412,23 +439,20 @@ module ant_ing_port #(
   always @(posedge clk or negedge rst_n) begin : port_state
     integer i;
     if (!rst_n) begin
-      open_q        <= 1'b0;
-      tout_q        <= 1'b0;
-      par_q         <= 1'b0;
-      next_par_q    <= 1'b0;
-      fault_q       <= 1'b0;
-      words_q       <= 8'd0;
-      height_q      <= 12'd0;
-      expn_q        <= 2'd1;
-      fto_q         <= {ANT_CFG_FTO_W{1'b0}};
-      lto_q         <= {ANT_CFG_LTO_W{1'b0}};
-      c0_q          <= {ING_C0_W{1'b0}};
-      line_timer_q  <= {ANT_CFG_LTO_W{1'b0}};
-      frame_timer_q <= {ANT_CFG_FTO_W{1'b0}};
-      drop_mode_q   <= 3'd0;
-      started_q     <= 2'd0;
-      held_q        <= 2'd0;
-      window2_q     <= ING_WINDOW2;
+      open_q      <= 1'b0;
+      tout_q      <= 1'b0;
+      par_q       <= 1'b0;
+      next_par_q  <= 1'b0;
+      fault_q     <= 1'b0;
+      words_q     <= 8'd0;
+      height_q    <= 12'd0;
+      expn_q      <= 2'd1;
+      c0_q        <= {ING_C0_W{1'b0}};
+      drop_mode_q <= 3'd0;
+      started_q   <= 2'd0;
+      held_q      <= 2'd0;
+      sof_late_q  <= 2'd0;
+      window2_q   <= ING_WINDOW2;
       for (i = 0; i < 2; i = i + 1) begin
         next_q[i]       <= {ING_C0_W{1'b0}};
         backstop_q[i]   <= {ING_STAG_W{1'b0}};
@@ -456,8 +480,6 @@ module ant_ing_port #(
         words_q    <= cfg_width[ANT_CFG_WIDTH_W-1:4];
         height_q   <= cfg_height;
         expn_q     <= cfg_expn == 2'd0 ? 2'd1 : cfg_expn;
-        fto_q      <= cfg_fto;
-        lto_q      <= cfg_lto;
       end else begin
         if (al_close) begin
           open_q <= 1'b0;
@@ -477,21 +499,11 @@ module ant_ing_port #(
         drop_mode_q[in_exp_q] <= 1'b1;
       end
 
-      // Exposure-0 count and timers
+      // Exposure-0 count
       if (open_new) begin
         c0_q <= {{(ING_C0_W - 1) {1'b0}}, 1'b1};
       end else if (boundary && c0_q != {ING_C0_W{1'b1}}) begin
         c0_q <= c0_q + 1'b1;
-      end
-      if (open_new || boundary) begin
-        line_timer_q <= {ANT_CFG_LTO_W{1'b0}};
-      end else if (active && line_timer_q != {ANT_CFG_LTO_W{1'b1}}) begin
-        line_timer_q <= line_timer_q + 1'b1;
-      end
-      if (in_valid_q) begin
-        frame_timer_q <= {ANT_CFG_FTO_W{1'b0}};
-      end else if (active && frame_timer_q != {ANT_CFG_FTO_W{1'b1}}) begin
-        frame_timer_q <= frame_timer_q + 1'b1;
       end
 
       // Exposures 1 and 2
@@ -499,22 +511,32 @@ module ant_ing_port #(
         window2_q <= ING_WINDOW2;
       end else if (sof_accept && in_exp_q == 2'd1) begin
         window2_q <= c0_low + ING_WINDOW_STEP;
+      end else if (moved[0]) begin
+        window2_q <= window2_q + 1'b1;
       end
       for (i = 0; i < 2; i = i + 1) begin
         if (open_new) begin
           started_q[i]    <= 1'b0;
           held_q[i]       <= 1'b0;
+          sof_late_q[i]   <= 1'b0;
           next_q[i]       <= {ING_C0_W{1'b0}};
           balance_q[i]    <= {ING_BAL_W{1'b0}};
           period_cnt_q[i] <= 2'd0;
         end else if (sof_accept && {30'd0, in_exp_q} == i + 1) begin
           started_q[i]    <= 1'b1;
           held_q[i]       <= 1'b0;
+          sof_late_q[i]   <= late_start && !virtual_due;
           next_q[i]       <= {{(ING_C0_W - 1) {1'b0}}, 1'b1};
           backstop_q[i]   <= c0_low + ING_BACKSTOP;
           balance_q[i]    <= {ING_BAL_W{1'b0}};
           period_cnt_q[i] <= 2'd1;
         end else begin
+          if (boundary) begin
+            sof_late_q[i] <= 1'b0;
+          end
+          if (moved[i]) begin
+            backstop_q[i] <= backstop_q[i] + 1'b1;
+          end
           balance_q[i] <= balance_b[i];
           if (numbered && {30'd0, in_exp_q} == i + 1) begin
             next_q[i]       <= next_b[i] == {ING_C0_W{1'b1}} ? next_b[i] : next_b[i] + 1'b1;
@@ -523,9 +545,13 @@ module ant_ing_port #(
             next_q[i]       <= next_b[i];
             period_cnt_q[i] <= period_cnt_b[i];
           end
-          if (alloc && numbered && {30'd0, in_exp_q} == i + 1 && start_hold) begin
-            held_q[i]      <= 1'b1;
+          // Any numbered line of the exposure releases a held one, so the slot is loaded
+          // without waiting for the store decision.
+          if (numbered && {30'd0, in_exp_q} == i + 1) begin
             held_slot_q[i] <= pool_free_slot;
+          end
+          if (alloc && numbered && {30'd0, in_exp_q} == i + 1 && start_hold) begin
+            held_q[i] <= 1'b1;
           end else if (ing_hl_valid[i]) begin
             held_q[i] <= 1'b0;
           end
