@@ -152,6 +152,9 @@ module ant_ing_tb;
   // MODEL STATE
   int m_open, m_tout, m_nextpar, m_par, m_w4, m_h, m_n, m_fto, m_lto, m_c0;
   int m_lt_last, m_ft_last;
+  int m_per;  // last period between two real exposure-0 line starts
+  bit m_per_ok, m_real;
+  bit m_sof_late[3];
   bit m_drop[3];
   bit m_started[3];
   int m_next[3], m_bal[3], m_cnt[3];
@@ -173,6 +176,7 @@ module ant_ing_tb;
   int checks = 0;
   int frames_out = 0;
   int ev_count[9];
+  int missing_lanes[$];  // 100 e + y of every missing lane released
 
   // Output tracking
   int o_y, o_beat, o_rep_any, o_sol_last_c;
@@ -258,7 +262,8 @@ module ant_ing_tb;
     bit active = m_open && !m_tout;
     bit e0s = lstart && x == 0 && active;
     bit tof = active && m_fto != 0 && !v && (t - m_ft_last == m_fto);
-    bit virt = active && m_lto != 0 && !e0s && !tof && (t - m_lt_last == m_lto);
+    int interval = (m_c0 >= m_h && m_per_ok) ? m_per : m_lto;
+    bit virt = active && m_lto != 0 && !e0s && !tof && (t - m_lt_last == interval);
     bit bnd = e0s || virt;
     int c0e = (virt && m_c0 < 8191) ? m_c0 + 1 : m_c0;
     int total;
@@ -267,6 +272,10 @@ module ant_ing_tb;
     if (bnd) begin
       for (int e = 1; e < 3; e++) begin
         if (!m_started[e]) continue;
+        if (virt && m_sof_late[e]) begin
+          m_stag[e]++;
+          continue;
+        end
         begin
           int bs = m_bal[e] + m_cnt[e] - 1;
           if (m_cnt[e] == 1 && bs < 0 && m_next[e] < m_h) begin
@@ -329,6 +338,9 @@ module ant_ing_tb;
           m_lto = cfg_lto;
           m_c0 = 1;
           m_lt_last = t;
+          m_real = 1;
+          m_per_ok = 0;
+          m_sof_late = '{0, 0, 0};
           m_started = '{1, 0, 0};
           m_held_y = '{-1, -1, -1};
           m_fault_t = -1;
@@ -357,6 +369,7 @@ module ant_ing_tb;
         else if (c0e <= m_window(x)) begin
           m_started[x] = 1;
           m_stag[x] = c0e - 1;
+          m_sof_late[x] = !virt && m_real && m_per_ok && t - m_lt_last >= m_per - m_per / 8;
           m_next[x] = 1;
           m_bal[x] = 0;
           m_cnt[x] = 1;
@@ -416,7 +429,13 @@ module ant_ing_tb;
     // Exposure-0 count and timers
     if (bnd) begin
       if (m_c0 < 8191) m_c0++;
+      if (e0s && m_real) begin
+        m_per = t - m_lt_last;
+        m_per_ok = 1;
+      end
+      m_real = e0s;
       m_lt_last = t;
+      m_sof_late = '{0, 0, 0};
     end
     if (v) m_ft_last = t;
 
@@ -459,6 +478,7 @@ module ant_ing_tb;
           o_sb[ANT_SB_REP_LSB+e] = st ? m_rep[e][o_y] : 1'b1;
           o_sb[ANT_SB_UNT_LSB+e] = st ? m_unt[e][o_y] : 1'b1;
           missing += !st;
+          if (!st) missing_lanes.push_back(100 * e + o_y);
         end
       end
       if (|o_sb[ANT_SB_REP_LSB+:3]) o_rep_any = 1;
@@ -559,6 +579,15 @@ module ant_ing_tb;
   int pool_full_seen;
   int blank3 = 40 * 60 + 200;
 
+  // The missing lanes released since the last call must be exactly those listed.
+  task automatic expect_missing(int want[$]);
+    string seen = "";
+    foreach (missing_lanes[i]) seen = {seen, $sformatf(" %0d/%0d", missing_lanes[i] / 100,
+                                                     missing_lanes[i] % 100)};
+    if (missing_lanes != want) fail({"missing lanes (exposure/line):", seen});
+    missing_lanes.delete();
+  endtask
+
   task automatic start_at_cursor();
     if (cursor < cyc + 4) cursor = cyc + 4;
   endtask
@@ -612,6 +641,30 @@ module ant_ing_tb;
     f_lost[1][8] = 1;
     gen_frame(2, cfg_h, 8, 16, 16, period, order012, blank3);
     drain();
+
+    // Losses near the frame edges: exposure 0 loses the line of exposure 1's or 2's frame-start
+    // period, and exposures 1 and 2 lose lines after exposure 0's last line.
+    $display("test: losses at the frame edges");
+    start_at_cursor();
+    missing_lanes.delete();
+    clear_plan();
+    f_lost[0][4] = 1;
+    gen_frame(3, cfg_h, 8, 4, 8, period, order012, blank3);
+    drain();
+    expect_missing('{4});
+    start_at_cursor();
+    clear_plan();
+    f_lost[0][8] = 1;
+    gen_frame(3, cfg_h, 8, 4, 8, period, order012, blank3);
+    drain();
+    expect_missing('{8});
+    start_at_cursor();
+    clear_plan();
+    f_lost[1][cfg_h-2] = 1;
+    f_lost[2][cfg_h-5] = 1;
+    gen_frame(3, cfg_h, 8, 4, 8, period, order012, blank3);
+    drain();
+    expect_missing('{200 + cfg_h - 5, 100 + cfg_h - 2});
 
     // Late, short, long, flagged and unterminated lines
     $display("test: repaired lines");
