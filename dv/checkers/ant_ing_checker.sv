@@ -23,7 +23,11 @@ module ant_ing_checker #(
     input logic [  SLOT_W-1:0] ing_al_slot,
     input logic [   SLOTS-1:0] pool_valid,
     input logic [         2:0] al_fr_valid,
-    input logic [3*SLOT_W-1:0] al_fr_slot
+    input logic [3*SLOT_W-1:0] al_fr_slot,
+    input logic                period_end,
+    input logic [         1:0] start_moved,
+    input logic signed [   8:0] balance1_sum,
+    input logic signed [   8:0] balance2_sum
 );
 
   `include "ant_sideband.vh"
@@ -60,7 +64,7 @@ module ant_ing_checker #(
 
   // STAGGER SEEN AT THE ACCEPTED FRAME STARTS
   // A frame start is no exposure-0 line start, so C0 in the first cycle of started is the
-  // count in the cycle of the accepted beat.
+  // count in the cycle of the accepted beat. A frame start moved past a virtual start adds one.
   logic [ 1:0] started_q;
   logic [12:0] stagger_q [1:2];
   logic [12:0] stagger   [1:2];
@@ -73,7 +77,7 @@ module ant_ing_checker #(
       stagger_q <= '{default: '0};
     end else begin
       started_q <= ing_started;
-      stagger_q <= stagger;
+      for (int e = 1; e < 3; e++) stagger_q[e] <= stagger[e] + 13'(start_moved[e-1]);
     end
   end
 
@@ -155,6 +159,15 @@ module ant_ing_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tout_ready_q <= {8'd0, ing_height, 12'd0} + {8'd0, ing_height, 4'd0} * 2 + 32'd64);
 
+  // BALANCE OF EXPOSURES 1 AND 2
+  // The sum is the balance the period end would give before it saturates at +63.
+  c_balance1_saturates :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      period_end && ing_started[0] && balance1_sum > 9'sd63);
+  c_balance2_saturates :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      period_end && ing_started[1] && balance2_sum > 9'sd63);
+
 endmodule
 
 bind ant_ing ant_ing_checker #(
@@ -181,5 +194,9 @@ bind ant_ing ant_ing_checker #(
     .ing_al_slot  (ing_al_slot),
     .pool_valid   (pool_valid),
     .al_fr_valid  (al_fr_valid),
-    .al_fr_slot   (al_fr_slot)
+    .al_fr_slot   (al_fr_slot),
+    .period_end   (u_port.boundary),
+    .start_moved  (u_port.moved),
+    .balance1_sum (u_port.gen_balance[0].u_balance.sum),
+    .balance2_sum (u_port.gen_balance[1].u_balance.sum)
 );
