@@ -381,15 +381,24 @@ module ant_ing_formal (
       end
     end
 
-    // Stagger registers agree with the accepted frame starts
+    // Stagger registers agree with the accepted frame starts, one more after a moved frame start
     if (open) begin
       if (c0 == 13'd0) inv_bad[18] = 1'b1;
       if (started[0] ? (dut.ing_window2 != dut.ing_backstop1 + 6'd14 || dut.ing_backstop1 < 6'd3
-          || dut.ing_backstop1 > 6'd19 || {7'd0, dut.ing_backstop1} - 13'd2 > c0)
+          || dut.ing_backstop1 > 6'd20 || {7'd0, dut.ing_backstop1} - 13'd2 > c0)
           : dut.ing_window2 != 6'd33)
         inv_bad[18] = 1'b1;
-      if (started[1] && (dut.ing_backstop2 < 6'd3 || dut.ing_backstop2 > 6'd35
+      if (started[1] && (dut.ing_backstop2 < 6'd3 || dut.ing_backstop2 > 6'd37
           || {7'd0, dut.ing_backstop2} - 13'd2 > c0))
+        inv_bad[18] = 1'b1;
+    end
+
+    // A frame start waiting to be moved came in this period, with C0 still as it was then
+    for (int e = 1; e < 3; e++) begin
+      if (dut.u_port.period_cnt_q[e-1] == 2'd3) inv_bad[18] = 1'b1;
+      if (dut.u_port.sof_late_q[e-1] && !(started[e-1] && dut.u_port.period_cnt_q[e-1] != 2'd0
+          && c0 <= (e == 1 ? 13'd17 : {7'd0, dut.ing_window2})
+          && {7'd0, e == 1 ? dut.ing_backstop1 : dut.ing_backstop2} == c0 + 13'd2))
         inv_bad[18] = 1'b1;
     end
 
