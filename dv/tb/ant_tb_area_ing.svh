@@ -1,6 +1,151 @@
+// BALANCE SATURATION
+// From its frame start in period 16, exposure 1 sends two lines a period for 64 periods and then
+// one a period until line H-1, so its balance climbs past +63. With the stagger of 16 the lines
+// it runs ahead of exposure 0 stay under 50 slots, and H = 160 keeps its numbers below H after
+// the climb, where a balance that wrapped instead of saturating would renumber a line.
+class test_ing_balance_saturate extends ant_test;
+  localparam int ClimbPeriods = 64;
+
+  int peak;
+
+  function new(ant_env e);
+    super.new(e);
+  endfunction
+
+  function ant_sensor_frame climbing_frame();
+    ant_sensor_frame f = frame(16, 0);
+    f.shuffle = 0;
+    for (int y = 1; y < int'(cfg.height); y++) begin
+      int ahead = (y < 2 * ClimbPeriods) ? (y + 1) / 2 : ClimbPeriods;
+      f.add(ant_fault::make(FAULT_EARLY, 1, y, ahead));
+    end
+    return f;
+  endfunction
+
+  // The model keeps the balance of the specification, which has no bound.
+  task watch_balance();
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.model.ing.open && env.model.ing.balance[1] > peak) peak = env.model.ing.balance[1];
+    end
+  endtask
+
+  virtual task body();
+    cfg.expn = 2;
+    cfg.height = 160;
+    cfg.derive();
+    setup();
+    fork
+      watch_balance();
+    join_none
+    send(frame(16, 0));
+    send(climbing_frame());
+    send(frame(16, 0));
+    env.drain();
+    ant_log::info($sformatf("exposure 1's balance peaked at %0d in the model", peak));
+    if (peak <= 63)
+      ant_log::error($sformatf("exposure 1's balance peaked at %0d and never passed +63", peak));
+    if (env.model.ing.overflow_q.size() != 0)
+      ant_log::error("the pool overflowed in the model, so a frame went unchecked");
+    if (env.sb.frames_data_checked != env.sb.frames_checked)
+      ant_log::error($sformatf("only %0d of %0d frames had their data checked",
+                               env.sb.frames_data_checked, env.sb.frames_checked));
+  endtask
+endclass
+
+// OUTPUT REPAIR TAGS
+// Records the repaired lines of every output frame as 4 y + exposure, from the output port.
+class ant_ing_tag_watch;
+  virtual ant_out_if out;
+  int frame = -1;
+  int line;
+  int tags[int][$];
+
+  function new(virtual ant_out_if o);
+    out = o;
+  endfunction
+
+  task run();
+    bit first = 1;
+    forever begin
+      @(posedge out.clk);
+      if (!(out.tvalid && out.tready)) continue;
+      if (out.tuser[0] && first) begin
+        frame++;
+        line = 0;
+        tags[frame].delete();
+      end
+      if (first && frame >= 0)
+        for (int e = 0; e < 3; e++) if (out.tuser[1+e]) tags[frame].push_back(4 * line + e);
+      first = out.tlast;
+      if (out.tlast) line++;
+    end
+  endtask
+endclass
+
+// LOSSES AT THE FRAME EDGES
+// Exposure 0 loses the line of exposure 1's and of exposure 2's frame-start period, and
+// exposures 1 and 2 lose lines after exposure 0's last line. Only the lost lines may carry REP.
+class test_ing_edge_losses extends ant_test;
+  ant_ing_tag_watch watch;
+  int want[int][$];
+
+  function new(ant_env e);
+    super.new(e);
+  endfunction
+
+  // Frame n of the test is output frame n, as no frame is dropped.
+  function void lose(ant_sensor_frame f, int n, int e, int y);
+    f.add(ant_fault::make(FAULT_LOST, e, y));
+    want[n].push_back(4 * y + e);
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame f;
+    int h = int'(cfg.height);
+    watch = new(env.out);
+    setup();
+    fork
+      watch.run();
+    join_none
+    send(frame(6, 6));
+    f = frame(6, 6);
+    lose(f, 1, 0, 6);
+    send(f);
+    f = frame(8, 8);
+    lose(f, 2, 1, h - 3);
+    lose(f, 2, 2, h - 2);
+    send(f);
+    f = frame(4, 8);
+    lose(f, 3, 0, 12);
+    send(f);
+    send(frame(6, 6));
+    env.drain();
+    for (int n = 0; n < 5; n++) begin
+      int seen[$];
+      int expected[$];
+      if (watch.tags.exists(n)) seen = watch.tags[n];
+      if (want.exists(n)) expected = want[n];
+      seen.sort();
+      expected.sort();
+      if (seen != expected)
+        ant_log::error($sformatf("frame %0d: repaired lines (4 y + exposure) %p, expected %p", n,
+                                 seen, expected));
+    end
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_ing(string name, ant_env env);
   case (name)
+    "ing_balance_saturate": begin
+      test_ing_balance_saturate t = new(env);
+      return t;
+    end
+    "ing_edge_losses": begin
+      test_ing_edge_losses t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction
