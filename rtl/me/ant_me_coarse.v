@@ -15,6 +15,8 @@ module ant_me_coarse (
     crs_tiles,
     crs_wb,
     crs_hb,
+    crs_zero_margin,
+    crs_zero_shift,
     crs_busy,
     crs_fill_bank,
     crs_fill_hit,
@@ -29,6 +31,7 @@ module ant_me_coarse (
   /* verilator lint_off UNUSEDPARAM */
   // The shared include files define many names this module does not use.
   `include "ant_params.vh"
+  `include "ant_regs.vh"
   `include "ant_me_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -51,6 +54,8 @@ module ant_me_coarse (
   input wire [ANT_ME_TILE_W-1:0] crs_tiles;
   input wire [ANT_ME_BCOL_W-1:0] crs_wb;
   input wire [ANT_ME_BCOL_W-1:0] crs_hb;
+  input wire [ANT_CFG_ME_ZERO_W-1:0] crs_zero_margin;
+  input wire [ANT_CFG_ZSH_W-1:0] crs_zero_shift;
   output wire crs_busy;
   output wire [ANT_ME_BROW_W-1:0] crs_fill_bank;
   output wire crs_fill_hit;
@@ -98,6 +103,8 @@ module ant_me_coarse (
   reg [ANT_ME_TILE_W-1:0] tiles_q;
   reg [ANT_ME_BCOL_W-1:0] wb_q;
   reg [ANT_ME_BCOL_W-1:0] hb_q;
+  reg [ANT_CFG_ME_ZERO_W-1:0] zero_margin_q;
+  reg [ANT_CFG_ZSH_W-1:0] zero_shift_q;
   reg [ANT_ME_BROW_W-1:0] row_bank_q[0:ANT_ME_WIN-1];
   reg [ANT_ME_TILE_W:0] next_tile_q;
   reg [3:0] gap_q;
@@ -137,6 +144,8 @@ module ant_me_coarse (
       tiles_q <= crs_tiles;
       wb_q    <= crs_wb;
       hb_q    <= crs_hb;
+      zero_margin_q <= crs_zero_margin;
+      zero_shift_q  <= crs_zero_shift;
     end
     if (setup_q) begin
       for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
@@ -376,8 +385,9 @@ module ant_me_coarse (
   end
 
   // CONTROL PIPE
-  // Stages 1 to 5 sum, 6 to 9 pick within the row, 10 keeps the best row.
-  localparam integer PIPE = 9;
+  // Stages 1 to 5 sum, 6 and 7 apply the zero-vector margin, 8 to 11 pick
+  // within the row, 12 keeps the best row.
+  localparam integer PIPE = 11;
   reg ctl_valid_q[1:PIPE];
   reg [3:0] ctl_row_q[1:PIPE];
   reg [ANT_ME_TILE_W-1:0] ctl_tile_q[1:PIPE];
@@ -442,7 +452,39 @@ module ant_me_coarse (
     end
   end
 
-  // STAGES 6 TO 9, PICK WITHIN THE ROW
+  // STAGES 6 AND 7, ZERO-VECTOR MARGIN
+  reg [ANT_ME_CSAD_W-1:0] sad_s6[0:ANT_ME_CAND-1];
+  reg [ANT_ME_CSAD_W-1:0] sad_s7[0:ANT_ME_CAND-1];
+  wire [ANT_ME_CSAD_W-1:0] zero_sad_s5;
+  wire [ANT_ME_CSAD_W-1:0] zero_rel_s5;
+  wire [ANT_ME_CSAD_W-1:0] zero_sad_s6;
+  wire [ANT_ME_CSAD_W-1:0] zero_margin;
+  wire zero_row_s5;
+  wire zero_row_s6;
+
+  assign zero_sad_s5 = sad_s5[ANT_ME_ZERO_CAND];
+  assign zero_rel_s5 = (zero_shift_q == {ANT_CFG_ZSH_W{1'b0}}) ? {ANT_ME_CSAD_W{1'b0}}
+      : (zero_sad_s5 >> zero_shift_q);
+  assign zero_sad_s6 = sad_s6[ANT_ME_ZERO_CAND];
+  assign zero_margin = {{(ANT_ME_CSAD_W - ANT_CFG_ME_ZERO_W) {1'b0}}, zero_margin_q};
+  assign zero_row_s5 = (ctl_row_q[5] == ANT_ME_ZERO_ROW[3:0]);
+  assign zero_row_s6 = (ctl_row_q[6] == ANT_ME_ZERO_ROW[3:0]);
+
+  always @(posedge clk) begin
+    for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
+      sad_s6[j] <= sad_s5[j];
+      sad_s7[j] <= sad_s6[j];
+    end
+    if (zero_row_s5) begin
+      sad_s6[ANT_ME_ZERO_CAND] <= zero_sad_s5 - zero_rel_s5;
+    end
+    if (zero_row_s6) begin
+      sad_s7[ANT_ME_ZERO_CAND] <= (zero_sad_s6 > zero_margin) ? zero_sad_s6 - zero_margin
+          : {ANT_ME_CSAD_W{1'b0}};
+    end
+  end
+
+  // STAGES 8 TO 11, PICK WITHIN THE ROW
   wire [ANT_ME_CAND*ANT_ME_CSAD_W-1:0] pk_sad;
   wire [ANT_ME_CAND*ANT_ME_NORM_W-1:0] pk_norm;
   wire [ANT_ME_CAND*ANT_MV_W-1:0] pk_dx;
@@ -456,8 +498,8 @@ module ant_me_coarse (
   wire [ANT_MV_W-1:0] row_best_dy;
 
   // dy = 4 (row - 4), |dy| = 4 |row - 4|
-  assign row_dy = {ctl_row_q[5], 2'b00} - 6'd16;
-  assign row_norm = (ctl_row_q[5] >= 4'd4) ? {ctl_row_q[5] - 4'd4, 2'b00} : {4'd4 - ctl_row_q[5], 2'b00};
+  assign row_dy = {ctl_row_q[7], 2'b00} - 6'd16;
+  assign row_norm = (ctl_row_q[7] >= 4'd4) ? {ctl_row_q[7] - 4'd4, 2'b00} : {4'd4 - ctl_row_q[7], 2'b00};
 
   genvar cand;
   generate
@@ -465,7 +507,7 @@ module ant_me_coarse (
       localparam integer DX = 4 * cand - 16;
       localparam integer ABS_DX = (DX < 0) ? -DX : DX;
 
-      assign pk_sad[cand*ANT_ME_CSAD_W+:ANT_ME_CSAD_W] = sad_s5[cand];
+      assign pk_sad[cand*ANT_ME_CSAD_W+:ANT_ME_CSAD_W] = sad_s7[cand];
       assign pk_norm[cand*ANT_ME_NORM_W+:ANT_ME_NORM_W] = row_norm + ABS_DX[ANT_ME_NORM_W-1:0];
       assign pk_dx[cand*ANT_MV_W+:ANT_MV_W] = DX[ANT_MV_W-1:0];
       assign pk_dy[cand*ANT_MV_W+:ANT_MV_W] = row_dy;
@@ -488,7 +530,7 @@ module ant_me_coarse (
       .pk_out_dy   (row_best_dy)
   );
 
-  // STAGE 10, BEST ROW
+  // STAGE 12, BEST ROW
   // Later rows are later in raster order, so they must be strictly better.
   reg [ANT_ME_CSAD_W-1:0] best_sad_q;
   reg [ANT_ME_NORM_W-1:0] best_norm_q;

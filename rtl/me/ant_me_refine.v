@@ -5,6 +5,8 @@ module ant_me_refine (
     rf_row_start,
     rf_ty,
     rf_height,
+    rf_zero_margin,
+    rf_zero_shift,
     co_valid,
     co_tile,
     co_cx,
@@ -34,6 +36,7 @@ module ant_me_refine (
   /* verilator lint_off UNUSEDPARAM */
   // The shared include files define many names this module does not use.
   `include "ant_params.vh"
+  `include "ant_regs.vh"
   `include "ant_me_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -44,6 +47,8 @@ module ant_me_refine (
   input wire rf_row_start;
   input wire [ANT_ME_TILE_W-1:0] rf_ty;
   input wire [ANT_Y_W-1:0] rf_height;
+  input wire [ANT_CFG_ME_ZERO_W-1:0] rf_zero_margin;
+  input wire [ANT_CFG_ZSH_W-1:0] rf_zero_shift;
 
   // COARSE WINNERS
   input wire co_valid;
@@ -89,11 +94,15 @@ module ant_me_refine (
   // ROW VALUES
   reg [ANT_ME_TILE_W-1:0] ty_q;
   reg [ANT_Y_W-1:0] height_q;
+  reg [ANT_CFG_ME_ZERO_W-1:0] zero_margin_q;
+  reg [ANT_CFG_ZSH_W-1:0] zero_shift_q;
 
   always @(posedge clk) begin
     if (rf_row_start) begin
-      ty_q     <= rf_ty;
-      height_q <= rf_height;
+      ty_q          <= rf_ty;
+      height_q      <= rf_height;
+      zero_margin_q <= rf_zero_margin;
+      zero_shift_q  <= rf_zero_shift;
     end
   end
 
@@ -483,19 +492,70 @@ module ant_me_refine (
     end
   end
 
-  // PICK
+  // ZERO-VECTOR MARGIN
+  // Coarse winners are multiples of 4, so (0, 0) is a candidate only when
+  // the coarse winner is (0, 0), and then it is the centre.
   wire fin;
   wire [ANT_MV_W-1:0] fin_cx;
   wire [ANT_MV_W-1:0] fin_cy;
+  wire [ANT_ME_RSAD_W-1:0] fin_centre;
+  wire [ANT_ME_RSAD_W-1:0] fin_rel;
+  wire [ANT_ME_RSAD_W-1:0] zero_margin;
+  reg zero_valid_s1;
+  reg zero_valid_s2;
+  reg zero_cand_s1;
+  reg [ANT_ME_RSAD_W-1:0] zero_less_s1;  // centre less its own share
+  reg [TAG_W-1:0] zero_tag_s1;
+  reg [TAG_W-1:0] zero_tag_s2;
+  reg [ANT_ME_RSAD_W-1:0] zero_sad_s1[0:2][0:2];
+  reg [ANT_ME_RSAD_W-1:0] zero_sad_s2[0:2][0:2];
+
+  assign fin = ctl_valid_q[PIPE] && (ctl_m_q[PIPE] == ANT_ME_RF_REQS[3:0] - 4'd1);
+  assign fin_cx = ctl_tag_q[PIPE][ANT_ME_TILE_W+:ANT_MV_W];
+  assign fin_cy = ctl_tag_q[PIPE][ANT_ME_TILE_W+ANT_MV_W+:ANT_MV_W];
+  assign fin_centre = acc_q[1][1];
+  assign fin_rel = (zero_shift_q == {ANT_CFG_ZSH_W{1'b0}}) ? {ANT_ME_RSAD_W{1'b0}}
+      : (fin_centre >> zero_shift_q);
+  assign zero_margin = {{(ANT_ME_RSAD_W - ANT_CFG_ME_ZERO_W) {1'b0}}, zero_margin_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_valid_s1 <= 1'b0;
+      zero_valid_s2 <= 1'b0;
+    end else begin
+      zero_valid_s1 <= fin;
+      zero_valid_s2 <= zero_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    zero_cand_s1 <= (fin_cx == {ANT_MV_W{1'b0}}) && (fin_cy == {ANT_MV_W{1'b0}});
+    zero_tag_s1  <= ctl_tag_q[PIPE];
+    zero_tag_s2  <= zero_tag_s1;
+    for (e = 0; e < 3; e = e + 1) begin
+      for (x = 0; x < 3; x = x + 1) begin
+        zero_sad_s1[e][x] <= acc_q[e][x];
+        zero_sad_s2[e][x] <= zero_sad_s1[e][x];
+      end
+    end
+    zero_less_s1 <= fin_centre - fin_rel;
+    if (zero_cand_s1) begin
+      zero_sad_s2[1][1] <= (zero_less_s1 > zero_margin) ? zero_less_s1 - zero_margin
+          : {ANT_ME_RSAD_W{1'b0}};
+    end
+  end
+
+  // PICK
+  wire [ANT_MV_W-1:0] pick_cx;
+  wire [ANT_MV_W-1:0] pick_cy;
   wire [ANT_ME_CAND-1:0] pk_valid;
   wire [ANT_ME_CAND*ANT_ME_RSAD_W-1:0] pk_sad;
   wire [ANT_ME_CAND*ANT_ME_NORM_W-1:0] pk_norm;
   wire [ANT_ME_CAND*ANT_MV_W-1:0] pk_dx;
   wire [ANT_ME_CAND*ANT_MV_W-1:0] pk_dy;
 
-  assign fin = ctl_valid_q[PIPE] && (ctl_m_q[PIPE] == ANT_ME_RF_REQS[3:0] - 4'd1);
-  assign fin_cx = ctl_tag_q[PIPE][ANT_ME_TILE_W+:ANT_MV_W];
-  assign fin_cy = ctl_tag_q[PIPE][ANT_ME_TILE_W+ANT_MV_W+:ANT_MV_W];
+  assign pick_cx = zero_tag_s2[ANT_ME_TILE_W+:ANT_MV_W];
+  assign pick_cy = zero_tag_s2[ANT_ME_TILE_W+ANT_MV_W+:ANT_MV_W];
 
   genvar cand_y;
   genvar cand_x;
@@ -510,13 +570,13 @@ module ant_me_refine (
         wire [ANT_MV_W:0] abs_dx;
         wire [ANT_MV_W:0] abs_dy;
 
-        assign cand_dx = $signed({fin_cx[ANT_MV_W-1], fin_cx}) + STEP_X;
-        assign cand_dy = $signed({fin_cy[ANT_MV_W-1], fin_cy}) + STEP_Y;
+        assign cand_dx = $signed({pick_cx[ANT_MV_W-1], pick_cx}) + STEP_X;
+        assign cand_dy = $signed({pick_cy[ANT_MV_W-1], pick_cy}) + STEP_Y;
         assign abs_dx = cand_dx[ANT_MV_W] ? -cand_dx : cand_dx;
         assign abs_dy = cand_dy[ANT_MV_W] ? -cand_dy : cand_dy;
 
         assign pk_valid[K] = (abs_dx <= ANT_MV_RANGE[ANT_MV_W:0]) && (abs_dy <= ANT_MV_RANGE[ANT_MV_W:0]);
-        assign pk_sad[K*ANT_ME_RSAD_W+:ANT_ME_RSAD_W] = acc_q[cand_y][cand_x];
+        assign pk_sad[K*ANT_ME_RSAD_W+:ANT_ME_RSAD_W] = zero_sad_s2[cand_y][cand_x];
         assign pk_norm[K*ANT_ME_NORM_W+:ANT_ME_NORM_W] = abs_dx[ANT_ME_NORM_W-1:0] + abs_dy[ANT_ME_NORM_W-1:0];
         assign pk_dx[K*ANT_MV_W+:ANT_MV_W] = cand_dx[ANT_MV_W-1:0];
         assign pk_dy[K*ANT_MV_W+:ANT_MV_W] = cand_dy[ANT_MV_W-1:0];
@@ -556,14 +616,14 @@ module ant_me_refine (
       out_valid_q <= 4'd0;
       vec_valid   <= 1'b0;
     end else begin
-      out_valid_q <= {out_valid_q[2:0], fin};
+      out_valid_q <= {out_valid_q[2:0], zero_valid_s2};
       vec_valid   <= out_valid_q[3];
     end
   end
 
   always @(posedge clk) begin
-    out_tile_q[0] <= ctl_tag_q[PIPE][ANT_ME_TILE_W-1:0];
-    out_last_q[0] <= ctl_tag_q[PIPE][INFO_W-1];
+    out_tile_q[0] <= zero_tag_s2[ANT_ME_TILE_W-1:0];
+    out_last_q[0] <= zero_tag_s2[INFO_W-1];
     for (i = 1; i < 4; i = i + 1) begin
       out_tile_q[i] <= out_tile_q[i-1];
       out_last_q[i] <= out_last_q[i-1];
@@ -577,7 +637,8 @@ module ant_me_refine (
   // UNUSED BITS
   /* verilator lint_off UNUSEDSIGNAL */
   // The winner's SAD and norm are only for the ranking, and the low cx bits are zero.
-  wire unused_bits = pick_valid_unused || |pick_sad_unused || |pick_norm_unused || |s1_cx[1:0];
+  wire unused_bits = pick_valid_unused || |pick_sad_unused || |pick_norm_unused || |s1_cx[1:0]
+      || zero_tag_s2[TAG_W-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -54,7 +54,7 @@ module ant_me_search (
 
   // CONFIGURATION
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only ME_EN, W and H are used.
+  // Only ME_EN, ME_ZERO, W and H are used.
   input wire [ANT_CFG_W-1:0] csr_cfg_bank0;
   input wire [ANT_CFG_W-1:0] csr_cfg_bank1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -116,18 +116,27 @@ module ant_me_search (
   reg in_me_en_q;
   reg [ANT_X_W-1:2] in_width_q;  // W is a multiple of 16
   reg [ANT_Y_W-1:0] in_height_q;
+  reg [ANT_CFG_ME_ZERO_W-1:0] in_zero_coarse_q;
+  reg [ANT_CFG_ME_ZERO_W-1:0] in_zero_refine_q;
+  reg [ANT_CFG_ZSH_W-1:0] in_zero_shift_q;
 
   assign in_cfg = in_sb[ANT_SB_PAR] ? csr_cfg_bank1 : csr_cfg_bank0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_me_en_q  <= 1'b0;
-      in_width_q  <= {(ANT_X_W - 2) {1'b0}};
+      in_me_en_q <= 1'b0;
+      in_width_q <= {(ANT_X_W - 2) {1'b0}};
       in_height_q <= {ANT_Y_W{1'b0}};
+      in_zero_coarse_q <= {ANT_CFG_ME_ZERO_W{1'b0}};
+      in_zero_refine_q <= {ANT_CFG_ME_ZERO_W{1'b0}};
+      in_zero_shift_q <= {ANT_CFG_ZSH_W{1'b0}};
     end else if (in_fire && in_sb[ANT_SB_SOF]) begin
-      in_me_en_q  <= in_cfg[ANT_CFG_ME_EN_LSB];
-      in_width_q  <= in_cfg[ANT_CFG_WIDTH_LSB+2+:ANT_X_W-2];
+      in_me_en_q <= in_cfg[ANT_CFG_ME_EN_LSB];
+      in_width_q <= in_cfg[ANT_CFG_WIDTH_LSB+2+:ANT_X_W-2];
       in_height_q <= in_cfg[ANT_CFG_HEIGHT_LSB+:ANT_CFG_HEIGHT_W];
+      in_zero_coarse_q <= in_cfg[ANT_CFG_ZC_LSB+:ANT_CFG_ME_ZERO_W];
+      in_zero_refine_q <= in_cfg[ANT_CFG_ZR_LSB+:ANT_CFG_ME_ZERO_W];
+      in_zero_shift_q <= in_cfg[ANT_CFG_ZSH_LSB+:ANT_CFG_ZSH_W];
     end
   end
 
@@ -274,6 +283,9 @@ module ant_me_search (
   reg pend_me_en_q;
   reg [ANT_X_W-1:2] pend_width_q;
   reg [ANT_Y_W-1:0] pend_height_q;
+  reg [ANT_CFG_ME_ZERO_W-1:0] pend_zero_coarse_q;
+  reg [ANT_CFG_ME_ZERO_W-1:0] pend_zero_refine_q;
+  reg [ANT_CFG_ZSH_W-1:0] pend_zero_shift_q;
   wire row_in;
   wire search_start;
 
@@ -291,12 +303,15 @@ module ant_me_search (
 
   always @(posedge clk) begin
     if (row_in) begin
-      pend_ty_q     <= cur_out_row[ANT_ME_BCOL_W-1:2];
-      pend_first_q  <= (cur_out_row[ANT_ME_BCOL_W-1:2] == {ANT_ME_TILE_W{1'b0}});
-      pend_last_q   <= ({cur_out_row[ANT_ME_BCOL_W-1:2], 4'd0} + 12'd16 >= in_height_q);
-      pend_me_en_q  <= in_me_en_q;
-      pend_width_q  <= in_width_q;
-      pend_height_q <= in_height_q;
+      pend_ty_q          <= cur_out_row[ANT_ME_BCOL_W-1:2];
+      pend_first_q       <= (cur_out_row[ANT_ME_BCOL_W-1:2] == {ANT_ME_TILE_W{1'b0}});
+      pend_last_q        <= ({cur_out_row[ANT_ME_BCOL_W-1:2], 4'd0} + 12'd16 >= in_height_q);
+      pend_me_en_q       <= in_me_en_q;
+      pend_width_q       <= in_width_q;
+      pend_height_q      <= in_height_q;
+      pend_zero_coarse_q <= in_zero_coarse_q;
+      pend_zero_refine_q <= in_zero_refine_q;
+      pend_zero_shift_q  <= in_zero_shift_q;
     end
   end
 
@@ -383,30 +398,32 @@ module ant_me_search (
   assign crs_start = search_start && !zero_row;
 
   ant_me_coarse u_coarse (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cw_valid     (cur_out_valid),
-      .cw_row       (cur_out_row[1:0]),
-      .cw_word      (cur_out_word),
-      .cw_data      (cur_out_data),
-      .rw_valid     (ref_out_valid),
-      .rw_bank      (ref_out_row[ANT_ME_BROW_W-1:0]),
-      .rw_word      (ref_out_word),
-      .rw_data      (ref_out_data),
-      .crs_start    (crs_start),
-      .crs_ty       (pend_ty_q),
-      .crs_tiles    (pend_width_q[ANT_X_W-1:4]),
-      .crs_wb       (pend_width_q[ANT_X_W-1:2]),
-      .crs_hb       (pend_height_q[ANT_Y_W-1:2]),
-      .crs_busy     (crs_busy),
-      .crs_fill_bank(crs_fill_bank_unused),
-      .crs_fill_hit (crs_fill_hit),
-      .co_take      (co_take),
-      .co_valid     (co_valid),
-      .co_tile      (co_tile),
-      .co_cx        (co_cx),
-      .co_cy        (co_cy),
-      .co_last      (co_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cw_valid       (cur_out_valid),
+      .cw_row         (cur_out_row[1:0]),
+      .cw_word        (cur_out_word),
+      .cw_data        (cur_out_data),
+      .rw_valid       (ref_out_valid),
+      .rw_bank        (ref_out_row[ANT_ME_BROW_W-1:0]),
+      .rw_word        (ref_out_word),
+      .rw_data        (ref_out_data),
+      .crs_start      (crs_start),
+      .crs_ty         (pend_ty_q),
+      .crs_tiles      (pend_width_q[ANT_X_W-1:4]),
+      .crs_wb         (pend_width_q[ANT_X_W-1:2]),
+      .crs_hb         (pend_height_q[ANT_Y_W-1:2]),
+      .crs_zero_margin(pend_zero_coarse_q),
+      .crs_zero_shift (pend_zero_shift_q),
+      .crs_busy       (crs_busy),
+      .crs_fill_bank  (crs_fill_bank_unused),
+      .crs_fill_hit   (crs_fill_hit),
+      .co_take        (co_take),
+      .co_valid       (co_valid),
+      .co_tile        (co_tile),
+      .co_cx          (co_cx),
+      .co_cy          (co_cy),
+      .co_last        (co_last)
   );
 
   // REFINE
@@ -416,6 +433,8 @@ module ant_me_search (
       .rf_row_start    (crs_start),
       .rf_ty           (pend_ty_q),
       .rf_height       (pend_height_q),
+      .rf_zero_margin  (pend_zero_refine_q),
+      .rf_zero_shift   (pend_zero_shift_q),
       .co_valid        (co_valid),
       .co_tile         (co_tile),
       .co_cx           (co_cx),

@@ -14,7 +14,7 @@ module tb_me;
   localparam int Hb = H / 4;
   localparam int TW = W / 16;
   localparam int TH = H / 16;
-  localparam int NF = 19;
+  localparam int NF = 21;
   localparam int RfLatency = 6;
   localparam int MaxCycles = 600000;
 
@@ -108,6 +108,10 @@ module tb_me;
   int stop_word[NF];
   int true_dx[NF];
   int true_dy[NF];
+  int zero_coarse[NF];
+  int zero_refine[NF];
+  int zero_shift[NF];
+  int margin_moves[NF];
 
   function automatic int idx(int f, int y, int x);
     return (f * H + y) * W + x;
@@ -157,6 +161,13 @@ module tb_me;
     return s >> 3;
   endfunction
 
+  // SAD of the zero candidate as ranked, with the frame's margin
+  function automatic int zero_ranked(int sad, int margin, int shift);
+    int rel = (shift == 0) ? 0 : sad >> shift;
+    int v = sad - rel - margin;
+    return (v < 0) ? 0 : v;
+  endfunction
+
   function automatic bit beats(int sad, int norm, int best_sad, int best_norm);
     return (sad < best_sad) || (sad == best_sad && norm < best_norm);
   endfunction
@@ -175,6 +186,10 @@ module tb_me;
         int cy;
         int vx;
         int vy;
+        int raw_best_sad;
+        int raw_best_norm;
+        int raw_cx;
+        int raw_cy;
         exp_mvx[f][ty][tx] = 0;
         exp_mvy[f][ty][tx] = 0;
         exp_cx[f][ty][tx]  = 0;
@@ -183,9 +198,11 @@ module tb_me;
 
         // Coarse
         best_sad = -1;
+        raw_best_sad = -1;
         for (int dy = -16; dy <= 16; dy += 4) begin
           for (int dx = -16; dx <= 16; dx += 4) begin
             int sad = 0;
+            int raw;
             int norm = absdiff(dx, 0) + absdiff(dy, 0);
             for (int a = 0; a < 4; a++) begin
               for (int b = 0; b < 4; b++) begin
@@ -198,6 +215,14 @@ module tb_me;
                 );
               end
             end
+            raw = sad;
+            if (dx == 0 && dy == 0) sad = zero_ranked(sad, zero_coarse[f], zero_shift[f]);
+            if (raw_best_sad < 0 || beats(raw, norm, raw_best_sad, raw_best_norm)) begin
+              raw_best_sad  = raw;
+              raw_best_norm = norm;
+              raw_cx = dx;
+              raw_cy = dy;
+            end
             if (best_sad < 0 || beats(sad, norm, best_sad, best_norm)) begin
               best_sad = sad;
               best_norm = norm;
@@ -208,14 +233,17 @@ module tb_me;
         end
         exp_cx[f][ty][tx] = cx;
         exp_cy[f][ty][tx] = cy;
+        if (cx != raw_cx || cy != raw_cy) margin_moves[f]++;
 
         // Refine
         best_sad = -1;
+        raw_best_sad = -1;
         for (int ey = -2; ey <= 2; ey += 2) begin
           for (int ex = -2; ex <= 2; ex += 2) begin
             int dx = cx + ex;
             int dy = cy + ey;
             int sad = 0;
+            int raw;
             int norm = absdiff(dx, 0) + absdiff(dy, 0);
             if (dx > 16 || dx < -16 || dy > 16 || dy < -16) continue;
             for (int y = 16 * ty; y < 16 * ty + 16; y++) begin
@@ -230,6 +258,14 @@ module tb_me;
                   );
               end
             end
+            raw = sad;
+            if (dx == 0 && dy == 0) sad = zero_ranked(sad, zero_refine[f], zero_shift[f]);
+            if (raw_best_sad < 0 || beats(raw, norm, raw_best_sad, raw_best_norm)) begin
+              raw_best_sad  = raw;
+              raw_best_norm = norm;
+              raw_cx = dx;
+              raw_cy = dy;
+            end
             if (best_sad < 0 || beats(sad, norm, best_sad, best_norm)) begin
               best_sad = sad;
               best_norm = norm;
@@ -240,6 +276,7 @@ module tb_me;
         end
         exp_mvx[f][ty][tx] = vx;
         exp_mvy[f][ty][tx] = vy;
+        if (vx != raw_cx || vy != raw_cy) margin_moves[f]++;
 
         // Refine requests
         for (int m = 0; m < 10; m++) begin
@@ -289,6 +326,23 @@ module tb_me;
     end
   endfunction
 
+  // Faint pattern, so that the zero vector's SAD lies near the true one's
+  function automatic void scene_faint(int f, string label, int dx, int dy, int step, int noise);
+    name[f] = label;
+    true_dx[f] = dx;
+    true_dy[f] = dy;
+    use_ref[f] = 1;
+    me_en[f] = 1;
+    for (int y = 0; y < H; y++)
+    for (int x = 0; x < W; x++) ref_code[idx(f, y, x)] = 3000 + step * ((3 * x + 5 * y) % 7);
+    for (int y = 0; y < H; y++) begin
+      for (int x = 0; x < W; x++) begin
+        cur_pix[idx(f, y, x)] = ref_code[idx(f, mirror(y+dy, H), mirror(x+dx, W))] +
+            $urandom_range(noise);
+      end
+    end
+  endfunction
+
   int period8[8] = '{0, 1, 3, 2, 5, 4, 1, 2};
   int period4[4] = '{0, 1000, 4000, 6000};
 
@@ -296,9 +350,13 @@ module tb_me;
     int rx = 2 * $urandom_range(16) - 16;
     int ry = 2 * $urandom_range(16) - 16;
 
+    // Register defaults unless a scene sets its own margin
     for (int f = 0; f < NF; f++) begin
-      stop_line[f] = H;
-      stop_word[f] = 0;
+      stop_line[f]   = H;
+      stop_word[f]   = 0;
+      zero_coarse[f] = 64;
+      zero_refine[f] = 1024;
+      zero_shift[f]  = 1;
     end
 
     scene_shift(0, "shift (16,16)", 16, 16, 0, 0);
@@ -390,6 +448,24 @@ module tb_me;
         end
       end
     end
+
+    // Zero-vector margin: off, fixed only, relative only, and at its largest
+    for (int f = 17; f <= 18; f++) begin
+      zero_coarse[f] = 0;
+      zero_refine[f] = 0;
+      zero_shift[f]  = 0;
+    end
+    zero_coarse[12] = 0;
+    zero_refine[12] = 0;
+    zero_shift[12]  = 0;
+    scene_faint(19, "margin holds zero, (2,-2)", 2, -2, 1, 0);
+    zero_coarse[19] = 4095;
+    zero_refine[19] = 4095;
+    zero_shift[19]  = 0;
+    scene_faint(20, "relative margin, (-2,4)", -2, 4, 4, 20);
+    zero_coarse[20] = 0;
+    zero_refine[20] = 0;
+    zero_shift[20]  = 1 + $urandom_range(1);
   endfunction
 
   // CONFIGURATION
@@ -398,6 +474,9 @@ module tb_me;
     c[ANT_CFG_ME_EN_LSB] = me_en[f][0];
     c[ANT_CFG_WIDTH_LSB+:ANT_CFG_WIDTH_W] = ANT_CFG_WIDTH_W'(W);
     c[ANT_CFG_HEIGHT_LSB+:ANT_CFG_HEIGHT_W] = ANT_CFG_HEIGHT_W'(H);
+    c[ANT_CFG_ZC_LSB+:ANT_CFG_ME_ZERO_W] = ANT_CFG_ME_ZERO_W'(zero_coarse[f]);
+    c[ANT_CFG_ZR_LSB+:ANT_CFG_ME_ZERO_W] = ANT_CFG_ME_ZERO_W'(zero_refine[f]);
+    c[ANT_CFG_ZSH_LSB+:ANT_CFG_ZSH_W] = ANT_CFG_ZSH_W'(zero_shift[f]);
     return c;
   endfunction
 
@@ -736,18 +815,21 @@ module tb_me;
 
     for (int f = 0; f < NF; f++)
     $display(
-        "frame %0d %-28s tiles on the true motion %0d/%0d, refine requests %0d",
+        "frame %0d %-28s tiles on the true motion %0d/%0d, refine requests %0d, moved by the margin %0d",
         f,
         name[f],
         truth_hits[f],
         TW * TH,
-        refine_reqs[f]
+        refine_reqs[f],
+        margin_moves[f]
     );
     $display("checked %0d beats, %0d internal stage values", beats_checked, stage_checks);
     if (out_frame < NF) fail($sformatf("timeout, %0d frames out", out_frame));
     if (beats_checked != NF * H * Wb) fail("beat count");
     if (exp_rf.size() != 0) fail($sformatf("%0d refine requests never issued", exp_rf.size()));
     if (stage_checks == 0) fail("no internal stage checked");
+    if (margin_moves[19] == 0) fail("the fixed margin decided no search");
+    if (margin_moves[20] == 0) fail("the relative margin decided no search");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
