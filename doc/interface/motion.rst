@@ -84,9 +84,11 @@ Timing
 
 - A line y leaves ``ant_me`` once line min(y+2, H-1) has been fully received and tile row y >> 4 has its vectors.
 - A tile row's search starts once its last line (16ty+15) has been received, the frame's decision has been taken, and the reference lines up to min(16ty+31, H-1) have arrived on the fill stream (only with ``use_ref`` = 1 and ME_EN = 1).
-- The coarse search and the refine each take one tile per 16 cycles, so a row of W/16 tiles is done about 16 W/16 + 60 cycles after it starts. At W = 3840 this is within one line period (4,259 cycles) of the row's last line when the reference is already in the band.
+- The coarse search and the refine each take one tile per 16 cycles, so a row of W/16 tiles is done about W + 70 cycles after it starts.
 - MC reads of ``ant_tnr`` have priority on the band, so a refine request may slip. The row then takes longer, but its vectors do not change.
 - Each frame waits, before its first tile row is searched, for ``ant_ref``'s decision for that frame.
+
+A tile row's vectors are ready within one line period of the cycle in which its last line (16ty+15) is accepted at the input, provided the search can start at that cycle. That is the case when the frame's decision has been taken (for tile row 0 it is held by ``ant_me``) and either the reference lines up to min(16ty+31, H-1) have been binned from the fill stream, or the row needs no reference because ``use_ref`` = 0, ME_EN = 0 or the fill has stopped. At 3840 x 2160 and 60 fps the line period is 4,259 cycles at 575 MHz, against about 3,910 cycles for the search, so about 350 cycles are left for refine requests that slip behind MC reads. A row that waits for its decision or for reference lines has no such bound. Its lines stay in the delay line, so the input stalls until the vectors are ready.
 
 Output field
 ------------

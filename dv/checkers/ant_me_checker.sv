@@ -1,45 +1,51 @@
 // Bound assertions for ant_me: handshakes, output geometry, delay-line ownership, decisions and vectors.
-module ant_me_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         mrg_pix_valid,
-    input logic [ 79:0] mrg_pix_data,
-    input logic [ 23:0] mrg_pix_sb,
-    input logic         me_pix_ready,
-    input logic         ref_dec_valid,
-    input logic         ref_dec_use_ref,
-    input logic         me_dec_ready,
-    input logic         me_rf_req_valid,
-    input logic         me_out_valid,
-    input logic [ 79:0] me_out_row0,
-    input logic [ 79:0] me_out_row2,
-    input logic [ 23:0] me_out_sb,
-    input logic [ 12:0] me_out_mev,
-    input logic         tnr_pix_ready,
-    input logic [  1:0] phase_q,
-    input logic [  4:0] wr_ahead_q,
-    input logic [  4:0] done_ahead_q,
-    input logic         pend_fire,
-    input logic [  3:0] pend_bank_q,
-    input logic [  7:0] pend_addr_q,
-    input logic         iss_fire,
-    input logic [  3:0] iss_bank_q,
-    input logic [  3:0] bank_below,
-    input logic         iss_below,
-    input logic         line_ready,
-    input logic [  7:0] iss_word_q,
-    input logic [  1:0] queue_count_q,
-    input logic [448:0] csr_cfg_bank0,
-    input logic [448:0] csr_cfg_bank1,
-    input logic         search_use_ref,
-    input logic         search_me_en,
-    input logic         search_pend,
-    input logic         search_start,
-    input logic         search_busy,
-    input logic         search_zero,
-    input logic         search_row_done,
-    input logic         search_row_in,
-    input logic         fill_hit
+module ant_me_checker #(
+    parameter int LINE_PERIOD = 4259  // cycles per line at 3840 x 2160, 60 fps
+) (
+    clk,
+    rst_n,
+    mrg_pix_valid,
+    mrg_pix_data,
+    mrg_pix_sb,
+    me_pix_ready,
+    ref_dec_valid,
+    ref_dec_use_ref,
+    me_dec_ready,
+    me_rf_req_valid,
+    me_out_valid,
+    me_out_row0,
+    me_out_row2,
+    me_out_sb,
+    me_out_mev,
+    tnr_pix_ready,
+    phase_q,
+    wr_ahead_q,
+    done_ahead_q,
+    pend_fire,
+    pend_bank_q,
+    pend_addr_q,
+    iss_fire,
+    iss_bank_q,
+    bank_below,
+    iss_below,
+    line_ready,
+    iss_word_q,
+    queue_count_q,
+    csr_cfg_bank0,
+    csr_cfg_bank1,
+    search_use_ref,
+    search_me_en,
+    search_busy,
+    search_zero,
+    search_row_done,
+    search_in_me_en,
+    search_in_height,
+    search_ref_rows,
+    search_fill_stopped,
+    dec_held,
+    dec_searched,
+    dec_use_ref,
+    fill_hit
 );
 
   // The shared include files define more names than the checker uses.
@@ -49,6 +55,51 @@ module ant_me_checker (
   `include "ant_regs.vh"
   `include "ant_me_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic mrg_pix_valid;
+  input logic [ANT_MDATA_W-1:0] mrg_pix_data;
+  input logic [ANT_SB_W-1:0] mrg_pix_sb;
+  input logic me_pix_ready;
+  input logic ref_dec_valid;
+  input logic ref_dec_use_ref;
+  input logic me_dec_ready;
+  input logic me_rf_req_valid;
+  input logic me_out_valid;
+  input logic [ANT_MDATA_W-1:0] me_out_row0;
+  input logic [ANT_MDATA_W-1:0] me_out_row2;
+  input logic [ANT_SB_W-1:0] me_out_sb;
+  input logic [ANT_MEV_W-1:0] me_out_mev;
+  input logic tnr_pix_ready;
+  input logic [1:0] phase_q;
+  input logic [ANT_ME_AHEAD_W-1:0] wr_ahead_q;
+  input logic [ANT_ME_AHEAD_W-1:0] done_ahead_q;
+  input logic pend_fire;
+  input logic [ANT_ME_BANK_W-1:0] pend_bank_q;
+  input logic [ANT_ME_ADDR_W-1:0] pend_addr_q;
+  input logic iss_fire;
+  input logic [ANT_ME_BANK_W-1:0] iss_bank_q;
+  input logic [ANT_ME_BANK_W-1:0] bank_below;
+  input logic iss_below;
+  input logic line_ready;
+  input logic [ANT_ME_ADDR_W-1:0] iss_word_q;
+  input logic [ANT_ME_QUEUE_PTR_W:0] queue_count_q;
+  input logic [ANT_CFG_W-1:0] csr_cfg_bank0;
+  input logic [ANT_CFG_W-1:0] csr_cfg_bank1;
+  input logic search_use_ref;
+  input logic search_me_en;
+  input logic search_busy;
+  input logic search_zero;
+  input logic search_row_done;
+  input logic search_in_me_en;
+  input logic [ANT_Y_W-1:0] search_in_height;
+  input logic [ANT_ME_BCOL_W:0] search_ref_rows;
+  input logic search_fill_stopped;
+  input logic dec_held;
+  input logic dec_searched;
+  input logic dec_use_ref;
+  input logic fill_hit;
 
   logic out_fire;
   logic dec_fire;
@@ -273,30 +324,83 @@ module ant_me_checker (
   else $error("ant_me: nonzero vector with a restarted reference or ME_EN = 0");
 
   // VECTOR TIMING
-  // Counted from the row's last line, held while the row waits for its
-  // frame's decision or for reference lines that ant_ref has not delivered.
-  logic [15:0] vec_wait_q;
-  logic        vec_wait_on_q;
+  // A tile row's vectors are due one line period after its last line has
+  // arrived, when at that arrival the search could start at once: the
+  // frame's decision is taken and the reference lines up to 16ty+31 (or
+  // H-1) are binned, or the row needs no reference because the decision
+  // restarted the reference, ME_EN is 0 or the fill has stopped. Rows that
+  // wait for the decision or for reference lines are not timed.
+  // Line 16ty+31 can only enter once row ty has its vectors, so one row at
+  // a time is timed.
+  logic                   row_arrival;
+  logic                   arrival_first;
+  logic [    ANT_Y_W-1:0] arrival_line;
+  logic [ANT_ME_BCOL_W:0] arrival_rows;
+  logic [ANT_ME_BCOL_W:0] height_rows;
+  logic [ANT_ME_BCOL_W:0] rows_needed;
+  logic                   arrival_use_ref;
+  logic                   arrival_dec_ok;
+  logic                   arrival_ref_ok;
+  logic [           15:0] vec_wait_q;
+  logic                   vec_timed_q;
+
+  assign row_arrival = mrg_pix_valid && me_pix_ready && mrg_pix_sb[ANT_SB_EOL]
+      && (mrg_pix_sb[ANT_SB_LINE_LSB+:4] == 4'hF);
+  assign arrival_line = mrg_pix_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W];
+  assign arrival_first = (arrival_line[ANT_Y_W-1:4] == '0);
+  assign arrival_rows = (ANT_ME_BCOL_W + 1)'(arrival_line[ANT_Y_W-1:4]) * 4 + 8;
+  assign height_rows = (ANT_ME_BCOL_W + 1)'(search_in_height >> 2);
+  assign rows_needed = (arrival_rows < height_rows) ? arrival_rows : height_rows;
+  assign arrival_use_ref = arrival_first ? dec_use_ref : search_use_ref;
+  assign arrival_dec_ok = !arrival_first || (dec_held && !dec_searched);
+  assign arrival_ref_ok = !arrival_use_ref || !search_in_me_en || search_fill_stopped
+      || (search_ref_rows >= rows_needed);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vec_wait_q    <= '0;
-      vec_wait_on_q <= 1'b0;
-    end else begin
-      if (search_row_in) begin
-        vec_wait_q    <= '0;
-        vec_wait_on_q <= 1'b1;
-      end else if (search_row_done) begin
-        vec_wait_on_q <= 1'b0;
-      end else if (vec_wait_on_q && !(search_pend && !search_start)) begin
-        vec_wait_q <= vec_wait_q + 1'b1;
-      end
+      vec_wait_q  <= '0;
+      vec_timed_q <= 1'b0;
+    end else if (row_arrival) begin
+      vec_wait_q  <= '0;
+      vec_timed_q <= arrival_dec_ok && arrival_ref_ok;
+    end else if (search_row_done) begin
+      vec_timed_q <= 1'b0;
+    end else if (vec_timed_q && (vec_wait_q != '1)) begin
+      vec_wait_q <= vec_wait_q + 1'b1;
     end
   end
 
   a_vector_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_wait_q <= 16'(ANT_ME_VEC_BUDGET))
-  else $error("ant_me: tile row vectors later than one line period");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_timed_q |-> (vec_wait_q < 16'(LINE_PERIOD)))
+  else $error("ant_me: tile row vectors later than one line period after its last line");
+
+  a_one_row_timed :
+  assert property (@(posedge clk) disable iff (!rst_n) row_arrival |-> !vec_timed_q)
+  else $error("ant_me: tile row arrived before the previous row had its vectors");
+
+  // Longest timed row, for the log
+  logic [15:0] vec_wait_max_q;
+  int unsigned vec_rows_timed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_wait_max_q   <= '0;
+      vec_rows_timed_q <= 0;
+    end else if (vec_timed_q && search_row_done) begin
+      vec_rows_timed_q <= vec_rows_timed_q + 1;
+      if (vec_wait_q > vec_wait_max_q) vec_wait_max_q <= vec_wait_q;
+    end
+  end
+
+  final begin
+    if (vec_rows_timed_q != 0)
+      $display("ant_me: %0d tile rows timed, longest %0d cycles from the last line to the vectors",
+               vec_rows_timed_q, vec_wait_max_q + 1);
+  end
+
+  c_vector_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) vec_timed_q && search_row_done);
 
   a_fill_clear_of_search :
   assert property (@(posedge clk) disable iff (!rst_n) !fill_hit)
@@ -361,44 +465,48 @@ module ant_me_checker (
 endmodule
 
 bind ant_me ant_me_checker u_me_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .mrg_pix_valid  (mrg_pix_valid),
-    .mrg_pix_data   (mrg_pix_data),
-    .mrg_pix_sb     (mrg_pix_sb),
-    .me_pix_ready   (me_pix_ready),
-    .ref_dec_valid  (ref_dec_valid),
-    .ref_dec_use_ref(ref_dec_use_ref),
-    .me_dec_ready   (me_dec_ready),
-    .me_rf_req_valid(me_rf_req_valid),
-    .me_out_valid   (me_out_valid),
-    .me_out_row0    (me_out_row0),
-    .me_out_row2    (me_out_row2),
-    .me_out_sb      (me_out_sb),
-    .me_out_mev     (me_out_mev),
-    .tnr_pix_ready  (tnr_pix_ready),
-    .phase_q        (phase_q),
-    .wr_ahead_q     (wr_ahead_q),
-    .done_ahead_q   (done_ahead_q),
-    .pend_fire      (pend_fire),
-    .pend_bank_q    (pend_bank_q),
-    .pend_addr_q    (pend_addr_q),
-    .iss_fire       (iss_fire),
-    .iss_bank_q     (iss_bank_q),
-    .bank_below     (bank_below),
-    .iss_below      (iss_below),
-    .line_ready     (line_ready),
-    .iss_word_q     (iss_word_q),
-    .queue_count_q  (queue_count_q),
-    .csr_cfg_bank0  (csr_cfg_bank0),
-    .csr_cfg_bank1  (csr_cfg_bank1),
-    .search_use_ref (u_search.use_ref_q),
-    .search_me_en   (u_search.pend_me_en_q),
-    .search_pend    (u_search.pend_q),
-    .search_start   (u_search.search_start),
-    .search_busy    (u_search.busy_q),
-    .search_zero    (u_search.row_zero_q),
-    .search_row_done(u_search.row_done),
-    .search_row_in  (u_search.row_in),
-    .fill_hit       (u_search.u_coarse.crs_fill_hit)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .mrg_pix_valid      (mrg_pix_valid),
+    .mrg_pix_data       (mrg_pix_data),
+    .mrg_pix_sb         (mrg_pix_sb),
+    .me_pix_ready       (me_pix_ready),
+    .ref_dec_valid      (ref_dec_valid),
+    .ref_dec_use_ref    (ref_dec_use_ref),
+    .me_dec_ready       (me_dec_ready),
+    .me_rf_req_valid    (me_rf_req_valid),
+    .me_out_valid       (me_out_valid),
+    .me_out_row0        (me_out_row0),
+    .me_out_row2        (me_out_row2),
+    .me_out_sb          (me_out_sb),
+    .me_out_mev         (me_out_mev),
+    .tnr_pix_ready      (tnr_pix_ready),
+    .phase_q            (phase_q),
+    .wr_ahead_q         (wr_ahead_q),
+    .done_ahead_q       (done_ahead_q),
+    .pend_fire          (pend_fire),
+    .pend_bank_q        (pend_bank_q),
+    .pend_addr_q        (pend_addr_q),
+    .iss_fire           (iss_fire),
+    .iss_bank_q         (iss_bank_q),
+    .bank_below         (bank_below),
+    .iss_below          (iss_below),
+    .line_ready         (line_ready),
+    .iss_word_q         (iss_word_q),
+    .queue_count_q      (queue_count_q),
+    .csr_cfg_bank0      (csr_cfg_bank0),
+    .csr_cfg_bank1      (csr_cfg_bank1),
+    .search_use_ref     (u_search.use_ref_q),
+    .search_me_en       (u_search.pend_me_en_q),
+    .search_busy        (u_search.busy_q),
+    .search_zero        (u_search.row_zero_q),
+    .search_row_done    (u_search.row_done),
+    .search_in_me_en    (u_search.in_me_en_q),
+    .search_in_height   (u_search.in_height_q),
+    .search_ref_rows    (u_search.ref_rows_q),
+    .search_fill_stopped(u_search.fill_stopped_q),
+    .dec_held           (dec_held_q),
+    .dec_searched       (dec_searched_q),
+    .dec_use_ref        (dec_use_ref_q),
+    .fill_hit           (u_search.u_coarse.crs_fill_hit)
 );

@@ -42,6 +42,3 @@ localparam integer ANT_ME_ZERO_ROW = 4;  // coarse candidate row with dy = 0
 
 // FILL STREAM
 localparam [ANT_BAND_ADDR_W-1:0] ANT_ME_FILL_STOP = 8'hFF;  // word index marking a stopped fill
-
-// CHECKER
-localparam integer ANT_ME_VEC_BUDGET = 4259;  // cycles from a tile row's inputs to its vectors
