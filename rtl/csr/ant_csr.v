@@ -187,6 +187,14 @@ module ant_csr (
           cfg_write[ANT_CFG_GHOST_K2_LSB+:ANT_CFG_GHOST_K2_W] =
               data[ANT_CSR_GHOST_K2_LSB+:ANT_CSR_GHOST_K2_W];
         end
+        ANT_CSR_SEL_ME_ZERO: begin
+          cfg_write[ANT_CFG_ZC_LSB+:ANT_CFG_ME_ZERO_W] =
+              data[ANT_CSR_ME_ZERO_COARSE_LSB+:ANT_CSR_ME_ZERO_COARSE_W];
+          cfg_write[ANT_CFG_ZR_LSB+:ANT_CFG_ME_ZERO_W] =
+              data[ANT_CSR_ME_ZERO_REFINE_LSB+:ANT_CSR_ME_ZERO_REFINE_W];
+          cfg_write[ANT_CFG_ZSH_LSB+:ANT_CFG_ZSH_W] =
+              data[ANT_CSR_ME_ZERO_SHIFT_LSB+:ANT_CSR_ME_ZERO_SHIFT_W];
+        end
         ANT_CSR_SEL_TNR_CAP: begin
           cfg_write[ANT_CFG_CAP_LSB+:ANT_CFG_CAP_W] =
               data[ANT_CSR_TNR_CAP_CAP_LSB+:ANT_CSR_TNR_CAP_CAP_W];
@@ -202,8 +210,10 @@ module ant_csr (
               data[ANT_CSR_TNR_SPATIAL_WE_LSB+:ANT_CSR_TNR_SPATIAL_WE_W];
           cfg_write[ANT_CFG_SPWD_LSB+:ANT_CFG_SPW_W] =
               data[ANT_CSR_TNR_SPATIAL_WD_LSB+:ANT_CSR_TNR_SPATIAL_WD_W];
-          cfg_write[ANT_CFG_SPSH_LSB+:ANT_CFG_SPSH_W] =
-              data[ANT_CSR_TNR_SPATIAL_SHIFT_LSB+:ANT_CSR_TNR_SPATIAL_SHIFT_W];
+        end
+        ANT_CSR_SEL_TNR_EDGE: begin
+          cfg_write[ANT_CFG_EDGE_LSB+:ANT_CFG_EDGE_W] =
+              data[ANT_CSR_TNR_EDGE_EDGE_LSB+:ANT_CSR_TNR_EDGE_EDGE_W];
         end
         ANT_CSR_SEL_REF_BASE_A: begin
           cfg_write[ANT_CFG_BASE_A_LSB+ANT_CSR_REF_BASE_BASE_LSB+:ANT_CSR_REF_BASE_BASE_W] =
@@ -240,7 +250,8 @@ module ant_csr (
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // RESTART and the zero low bits of the base addresses and pitch have no register bits.
+  // RESTART, the retired spatial shift and the zero low bits of the base addresses and pitch
+  // have no register bits.
   function [31:0] cfg_read;
     input [ANT_CFG_W-1:0] cfg;
     input integer slot;
@@ -335,6 +346,14 @@ module ant_csr (
           cfg_read[ANT_CSR_GHOST_K2_LSB+:ANT_CSR_GHOST_K2_W] =
               cfg[ANT_CFG_GHOST_K2_LSB+:ANT_CFG_GHOST_K2_W];
         end
+        ANT_CSR_SEL_ME_ZERO: begin
+          cfg_read[ANT_CSR_ME_ZERO_COARSE_LSB+:ANT_CSR_ME_ZERO_COARSE_W] =
+              cfg[ANT_CFG_ZC_LSB+:ANT_CFG_ME_ZERO_W];
+          cfg_read[ANT_CSR_ME_ZERO_REFINE_LSB+:ANT_CSR_ME_ZERO_REFINE_W] =
+              cfg[ANT_CFG_ZR_LSB+:ANT_CFG_ME_ZERO_W];
+          cfg_read[ANT_CSR_ME_ZERO_SHIFT_LSB+:ANT_CSR_ME_ZERO_SHIFT_W] =
+              cfg[ANT_CFG_ZSH_LSB+:ANT_CFG_ZSH_W];
+        end
         ANT_CSR_SEL_TNR_CAP: begin
           cfg_read[ANT_CSR_TNR_CAP_CAP_LSB+:ANT_CSR_TNR_CAP_CAP_W] =
               cfg[ANT_CFG_CAP_LSB+:ANT_CFG_CAP_W];
@@ -350,8 +369,10 @@ module ant_csr (
               cfg[ANT_CFG_SPWE_LSB+:ANT_CFG_SPW_W];
           cfg_read[ANT_CSR_TNR_SPATIAL_WD_LSB+:ANT_CSR_TNR_SPATIAL_WD_W] =
               cfg[ANT_CFG_SPWD_LSB+:ANT_CFG_SPW_W];
-          cfg_read[ANT_CSR_TNR_SPATIAL_SHIFT_LSB+:ANT_CSR_TNR_SPATIAL_SHIFT_W] =
-              cfg[ANT_CFG_SPSH_LSB+:ANT_CFG_SPSH_W];
+        end
+        ANT_CSR_SEL_TNR_EDGE: begin
+          cfg_read[ANT_CSR_TNR_EDGE_EDGE_LSB+:ANT_CSR_TNR_EDGE_EDGE_W] =
+              cfg[ANT_CFG_EDGE_LSB+:ANT_CFG_EDGE_W];
         end
         ANT_CSR_SEL_REF_BASE_A: begin
           cfg_read[ANT_CSR_REF_BASE_BASE_LSB+:ANT_CSR_REF_BASE_BASE_W] =
@@ -407,9 +428,11 @@ module ant_csr (
         ANT_CSR_SEL_KNEE2: cfg_reset_word = ANT_CSR_RST_KNEE2;
         ANT_CSR_SEL_FLOOR: cfg_reset_word = ANT_CSR_RST_FLOOR;
         ANT_CSR_SEL_GHOST: cfg_reset_word = ANT_CSR_RST_GHOST;
+        ANT_CSR_SEL_ME_ZERO: cfg_reset_word = ANT_CSR_RST_ME_ZERO;
         ANT_CSR_SEL_TNR_CAP: cfg_reset_word = ANT_CSR_RST_TNR_CAP;
         ANT_CSR_SEL_TNR_OCC: cfg_reset_word = ANT_CSR_RST_TNR_OCC;
         ANT_CSR_SEL_TNR_SPATIAL: cfg_reset_word = ANT_CSR_RST_TNR_SPATIAL;
+        ANT_CSR_SEL_TNR_EDGE: cfg_reset_word = ANT_CSR_RST_TNR_EDGE;
         ANT_CSR_SEL_REF_BASE_A: cfg_reset_word = ANT_CSR_RST_REF_BASE_A;
         ANT_CSR_SEL_REF_BASE_B: cfg_reset_word = ANT_CSR_RST_REF_BASE_B;
         ANT_CSR_SEL_REF_PITCH: cfg_reset_word = ANT_CSR_RST_REF_PITCH;
@@ -472,9 +495,11 @@ module ant_csr (
       ANT_REG_KNEE2: apb_sel_d[ANT_CSR_SEL_KNEE2] = 1'b1;
       ANT_REG_FLOOR: apb_sel_d[ANT_CSR_SEL_FLOOR] = 1'b1;
       ANT_REG_GHOST: apb_sel_d[ANT_CSR_SEL_GHOST] = 1'b1;
+      ANT_REG_ME_ZERO: apb_sel_d[ANT_CSR_SEL_ME_ZERO] = 1'b1;
       ANT_REG_TNR_CAP: apb_sel_d[ANT_CSR_SEL_TNR_CAP] = 1'b1;
       ANT_REG_TNR_OCC: apb_sel_d[ANT_CSR_SEL_TNR_OCC] = 1'b1;
       ANT_REG_TNR_SPATIAL: apb_sel_d[ANT_CSR_SEL_TNR_SPATIAL] = 1'b1;
+      ANT_REG_TNR_EDGE: apb_sel_d[ANT_CSR_SEL_TNR_EDGE] = 1'b1;
       ANT_REG_REF_BASE_A: apb_sel_d[ANT_CSR_SEL_REF_BASE_A] = 1'b1;
       ANT_REG_REF_BASE_B: apb_sel_d[ANT_CSR_SEL_REF_BASE_B] = 1'b1;
       ANT_REG_REF_PITCH: apb_sel_d[ANT_CSR_SEL_REF_PITCH] = 1'b1;
