@@ -32,6 +32,12 @@ class ant_model_me;
     end
   endfunction
 
+  // Zero-vector head start, used for the ranking only
+  static function longint head_start(longint sad, int margin, int shift);
+    longint v = sad - (shift > 0 ? sad >> shift : 0) - longint'(margin);
+    return v < 0 ? 0 : v;
+  endfunction
+
   static function longint diff(int a, int b);
     return a > b ? longint'(a) - longint'(b) : longint'(b) - longint'(a);
   endfunction
@@ -75,6 +81,7 @@ class ant_model_me;
         for (int a = 0; a < 4; a++)
         for (int b = 0; b < 4; b++)
         sad += diff(bc[4*ty+a][4*tx+b], br[mirror(4 * ty + a + cdy / 4, hb)][mirror(4 * tx + b + cdx / 4, wb)]);
+        if (cdx == 0 && cdy == 0) sad = head_start(sad, c.zero_coarse, c.zero_shift);
         if (best_sad < 0 || better(sad, cdx, cdy, best_sad, best_dx, best_dy)) begin
           best_sad = sad;
           best_dx = cdx;
@@ -96,6 +103,7 @@ class ant_model_me;
         for (int x = 16 * tx; x < 16 * tx + 16; x++)
         if ((x + y) % 2 == 1)
           sad += diff(int'(cur[y][x]), int'(refimg[mirror(y + dy, h)][mirror(x + dx, w)]));
+        if (dx == 0 && dy == 0) sad = head_start(sad, c.zero_refine, c.zero_shift);
         if (best_sad < 0 || better(sad, dx, dy, best_sad, best_dx, best_dy)) begin
           best_sad = sad;
           best_dx = dx;
