@@ -21,10 +21,15 @@ class ant_model_dpc;
     end
   endfunction
 
-  static function int mirror(int i, int n);
-    if (i < 0) return -i;
-    if (i >= n) return 2 * n - 2 - i;
-    return i;
+  // Column two away, reflected about the pixel when it leaves the frame
+  static function int reflect(int i, int step, int n);
+    if (i + step < 0 || i + step >= n) return i - step;
+    return i + step;
+  endfunction
+
+  static function bit is_new(int values[3], int i);
+    for (int j = 0; j < i; j++) if (values[j] == values[i]) return 0;
+    return 1;
   endfunction
 
   // Rows above and below, with an untrusted line y+2 replaced as if outside the frame.
@@ -34,13 +39,13 @@ class ant_model_dpc;
       below = h - 3;
     end else if (y == h - 2) begin
       above = h - 4;
-      below = h - 2;
+      below = h - 4;
     end else if (y == 0) begin
       above = unt_below ? 0 : 2;
       below = above;
     end else if (y == 1) begin
-      above = 1;
-      below = unt_below ? 1 : 3;
+      above = unt_below ? 1 : 3;
+      below = above;
     end else begin
       above = y - 2;
       below = unt_below ? y - 2 : y + 2;
@@ -58,10 +63,11 @@ class ant_model_dpc;
     int pointer;
     int above;
     int below;
-    int xm;
-    int xp;
-    int v;
+    int lines[3];
+    int columns[3];
     int ns[8];
+    int k;
+    int v;
     int pixel;
     bit detected;
     bit [11:0] o[][];
@@ -100,31 +106,32 @@ class ant_model_dpc;
       for (int y = 0; y < h; y++) o[y] = f.pix[e][y];
       for (int y = 0; y < h; y++) begin
         rows(y, h, y + 2 < h ? f.unt[y+2][e] : 1'b0, above, below);
+        lines = '{above, y, below};
         for (int x = 0; x < w; x++) begin
-          xm = mirror(x - 2, w);
-          xp = mirror(x + 2, w);
-          ns[0] = int'(o[above][xm]);
-          ns[1] = int'(o[above][x]);
-          ns[2] = int'(o[above][xp]);
-          ns[3] = int'(o[y][xm]);
-          ns[4] = int'(o[y][xp]);
-          ns[5] = int'(o[below][xm]);
-          ns[6] = int'(o[below][x]);
-          ns[7] = int'(o[below][xp]);
-          for (int i = 1; i < 8; i++) begin
-            v = ns[i];
-            for (int k = i - 1; k >= -1; k--) begin
-              if (k >= 0 && ns[k] > v) ns[k+1] = ns[k];
+          columns = '{reflect(x, -2, w), x, reflect(x, 2, w)};
+
+          // Distinct positions in ascending order, a reflected row or column counted once
+          k = 0;
+          for (int i = 0; i < 3; i++)
+          for (int j = 0; j < 3; j++)
+          if (is_new(lines, i) && is_new(columns, j) && !(lines[i] == y && columns[j] == x)) begin
+            v = int'(o[lines[i]][columns[j]]);
+            for (int m = k - 1; m >= -1; m--) begin
+              if (m >= 0 && ns[m] > v) ns[m+1] = ns[m];
               else begin
-                ns[k+1] = v;
+                ns[m+1] = v;
                 break;
               end
             end
+            k++;
           end
+
+          // A single neighbour has no second highest or lowest, so it is never detected.
           pixel = int'(o[y][x]);
-          detected = c.dpcd_en && (pixel > ns[6] + threshold || pixel + threshold < ns[1]);
+          detected = c.dpcd_en && k >= 2 && (pixel > ns[k-2] + threshold || pixel + threshold < ns[1]);
           if (detected) dynamic_beat[y][x/4] = 1;
-          if (detected || (c.dpcs_en && in_map[y][x])) f.pix[e][y][x] = 12'((ns[3] + ns[4] + 1) >> 1);
+          if (detected || (c.dpcs_en && in_map[y][x]))
+            f.pix[e][y][x] = 12'((ns[(k-1)>>1] + ns[k>>1] + 1) >> 1);
         end
       end
     end
