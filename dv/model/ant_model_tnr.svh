@@ -1,50 +1,85 @@
-// Temporal blend at zero motion, with the spatial fallback.
+// Temporal blend with motion-compensated reference, and the edge-preserving spatial fallback.
 class ant_model_tnr;
-  static function int mirror(int i, int n);
-    if (i < 0) return -i;
-    if (i >= n) return 2 * n - 2 - i;
-    return i;
+  // Tap two lines or columns away, reflected about the pixel when it leaves the frame.
+  static function int reflect(int i, int step, int n);
+    if (i + step < 0 || i + step >= n) return i - step;
+    return i + step;
   endfunction
 
-  static function bit [19:0] spatial(ant_cfg c, const ref bit [19:0] cur[][], input int y, input int x);
-    longint s;
-    longint edges;
-    longint diagonals;
-    longint rounding;
-    int h = c.height;
-    int w = c.width;
-    int ym = mirror(y - 2, h);
-    int yp = mirror(y + 2, h);
-    int xm = mirror(x - 2, w);
-    int xp = mirror(x + 2, w);
-    edges = longint'(cur[ym][x]) + longint'(cur[yp][x]) + longint'(cur[y][xm]) +
-        longint'(cur[y][xp]);
-    diagonals = longint'(cur[ym][xm]) + longint'(cur[ym][xp]) + longint'(cur[yp][xm]) +
-        longint'(cur[yp][xp]);
-    s = longint'(c.spwc) * longint'(cur[y][x]) + longint'(c.spwe) * edges +
-        longint'(c.spwd) * diagonals;
-    rounding = (c.spsh != 0) ? (longint'(1) << (c.spsh - 1)) : 0;
-    s = (s + rounding) >> c.spsh;
-    if (s > 64'd1048575) s = 1048575;
-    return 20'(s);
+  static function bit [15:0] inverse_sigma(ant_cfg c, ant_tables t, bit [19:0] cur);
+    bit [15:0] code = ant_compand(cur);
+    return t.sigma[c.sbank][code[15:10]];
+  endfunction
+
+  // Normalized difference, full 20-bit difference times inverse sigma
+  static function int normalized(bit [19:0] a, bit [19:0] b, bit [15:0] isg);
+    longint unsigned d;
+    longint unsigned n;
+    d = a > b ? longint'(a - b) : longint'(b - a);
+    n = (d * longint'(isg)) >> 12;
+    return n > 1023 ? 1023 : int'(n);
+  endfunction
+
+  static function bit [19:0] spatial(ant_cfg c, ant_tables t, const ref bit [19:0] cur[][],
+                                     input int y, input int x);
+    bit [19:0] centre = cur[y][x];
+    bit [15:0] isg = inverse_sigma(c, t, centre);
+    int ym = reflect(y, -2, c.height);
+    int yp = reflect(y, 2, c.height);
+    int xm = reflect(x, -2, c.width);
+    int xp = reflect(x, 2, c.width);
+    bit [19:0] edge_taps[4];
+    bit [19:0] diagonal_taps[4];
+    longint unsigned edge_sum = 0;
+    longint unsigned diagonal_sum = 0;
+    int edge_count = 0;
+    int diagonal_count = 0;
+    longint unsigned s;
+    longint unsigned w;
+    longint unsigned rounded;
+    int l;
+    int unsigned m;
+
+    edge_taps = '{cur[ym][x], cur[yp][x], cur[y][xm], cur[y][xp]};
+    diagonal_taps = '{cur[ym][xm], cur[ym][xp], cur[yp][xm], cur[yp][xp]};
+
+    // Taps within EDGE of the centre
+    for (int i = 0; i < 4; i++) begin
+      if (normalized(edge_taps[i], centre, isg) <= c.edge_limit) begin
+        edge_sum += longint'(edge_taps[i]);
+        edge_count++;
+      end
+      if (normalized(diagonal_taps[i], centre, isg) <= c.edge_limit) begin
+        diagonal_sum += longint'(diagonal_taps[i]);
+        diagonal_count++;
+      end
+    end
+
+    // Weighted mean
+    s = longint'(c.spwc) * longint'(centre) + longint'(c.spwe) * edge_sum +
+        longint'(c.spwd) * diagonal_sum;
+    w = longint'(c.spwc) + longint'(c.spwe) * longint'(edge_count) +
+        longint'(c.spwd) * longint'(diagonal_count);
+    if (w == 0) return centre;
+    l = ant_model_mrg::lod(w);
+    if ((w & (w - 1)) == 0) begin
+      rounded = l > 0 ? (s + (longint'(1) << (l - 1))) >> l : s;
+    end else begin
+      m = int'(w << (15 - l));
+      rounded = (s * longint'(ant_model_mrg::recip(m)) + (longint'(1) << (15 + l))) >> (16 + l);
+    end
+    if (rounded > 64'd1048575) rounded = 1048575;
+    return 20'(rounded);
   endfunction
 
   static function bit [19:0] blend(ant_cfg c, ant_tables t, bit [19:0] cur, bit [19:0] ref_pixel,
                                    output bit use_spatial);
-    longint d;
-    longint nd;
-    bit [5:0] ai;
+    int nd;
+    int ai;
     int alpha;
-    bit [5:0] si;
-    bit [15:0] isg;
-    d = (ref_pixel > cur) ? longint'(ref_pixel) - longint'(cur) : longint'(cur) - longint'(ref_pixel);
-    if (d > 65535) d = 65535;
-    si = 6'(ant_compand(cur) >> 10);
-    isg = t.sigma[c.sbank][si];
-    nd = (d * longint'(isg)) >> 12;
-    if (nd > 1023) nd = 1023;
-    use_spatial = nd > longint'(c.occ);
-    ai = (nd >> 2) > 63 ? 6'd63 : 6'(nd >> 2);
+    nd = normalized(ref_pixel, cur, inverse_sigma(c, t, cur));
+    use_spatial = nd > c.occ;
+    ai = (nd >> 2) > 63 ? 63 : nd >> 2;
     alpha = int'(t.alpha[c.abank][ai]);
     if (alpha > c.cap) alpha = c.cap;
     return 20'((longint'(alpha) * longint'(ref_pixel) + (longint'(256) - longint'(alpha)) * longint'(cur) + 128) >> 8);
@@ -53,14 +88,16 @@ class ant_model_tnr;
   // ROWS FROM spatial_row ON HAVE NO VALID REFERENCE
   static function void run(ant_cfg c, ant_tables t, const ref bit [19:0] cur[][], input bit use_ref,
                            int spatial_row, ant_model_ref r, bit parity, const ref int mvx[][],
-                           const ref int mvy[][], ref bit [19:0] out[][]);
+                           const ref int mvy[][], ref bit [19:0] out[][], ref bit path[][]);
     bit use_spatial;
     bit [19:0] b;
     int ry;
     int rx;
     out = new[c.height];
+    path = new[c.height];
     for (int y = 0; y < c.height; y++) begin
       out[y] = new[c.width];
+      path[y] = new[c.width];
       for (int x = 0; x < c.width; x++) begin
         if (!c.tnr_en) begin
           out[y][x] = cur[y][x];
@@ -73,7 +110,8 @@ class ant_model_tnr;
           rx = ant_model_me::mirror(x + mvx[y/16][x/16], c.width);
           b = blend(c, t, cur[y][x], r.pixel(parity, ry, rx), use_spatial);
         end
-        out[y][x] = use_spatial ? spatial(c, cur, y, x) : b;
+        path[y][x] = use_spatial;
+        out[y][x] = use_spatial ? spatial(c, t, cur, y, x) : b;
       end
     end
   endfunction

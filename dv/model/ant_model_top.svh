@@ -172,6 +172,7 @@ class ant_model;
     bit [15:0] ref_codes[][];
     int mvx[][];
     int mvy[][];
+    bit path[][];
     ant_out_frame o = new;
     ant_ref_frame r;
 
@@ -216,7 +217,7 @@ class ant_model;
     end
     if (use_ref) ref_codes = refm.image[!p];
     ant_model_me::search(c, use_ref, spatial_row, companded, ref_codes, mvx, mvy);
-    ant_model_tnr::run(c, t, merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix);
+    ant_model_tnr::run(c, t, merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix, path);
 
     r = refm.writes(c, p, o);
     r.unpredictable = unpredictable;
