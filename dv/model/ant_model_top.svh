@@ -24,11 +24,15 @@ class ant_model;
   ant_apb_write_t apb_q[$];
   int unsigned unpredictable_numbers[$];
   longint now;
+  string path_dir;
+  int unsigned path_frames;  // output frames so far, not cleared by a reset
 
   function new();
     csr = new;
     refm = new;
     ing = new(csr);
+    if (!$value$plusargs("PATH_DIR=%s", path_dir)) path_dir = "";
+    path_frames = 0;
     reset();
   endfunction
 
@@ -154,6 +158,22 @@ class ant_model;
     end
   endfunction
 
+  // One line per frame line, 1 where the pixel took the spatial path
+  function void write_path(bit path[][], int width, int height);
+    string name = $sformatf("%s/path_%0d.txt", path_dir, path_frames);
+    string zeros = "";
+    string line;
+    int fd = $fopen(name, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", name);
+    for (int x = 0; x < width; x++) zeros = {zeros, "0"};
+    for (int y = 0; y < height; y++) begin
+      line = zeros;
+      for (int x = 0; x < width; x++) if (path[y][x]) line.putc(x, "1");
+      $fdisplay(fd, "%s", line);
+    end
+    $fclose(fd);
+  endfunction
+
   // PER-FRAME CHAIN
   function void process(ant_ing_frame f);
     ant_cfg c = f.cfg;
@@ -218,6 +238,8 @@ class ant_model;
     if (use_ref) ref_codes = refm.image[!p];
     ant_model_me::search(c, use_ref, spatial_row, companded, ref_codes, mvx, mvy);
     ant_model_tnr::run(c, t, merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix, path);
+    if (path_dir != "") write_path(path, c.width, c.height);
+    path_frames++;
 
     r = refm.writes(c, p, o);
     r.unpredictable = unpredictable;
