@@ -2,7 +2,7 @@
 Design review
 #############
 
-Two rounds of review broke the plan before the RTL was written. Reviewers worked concrete cases through the architecture and reported only faults they could show. Every finding below changed the plan, and the last column names the test or run that covers the fix. The test names are those of ``dv/tests/tests.txt`` and the unit testbenches. Results of the latest run are in the README.
+Two rounds of review broke the plan before the RTL was written, and a third reviewed the later changes to the denoiser, the search and the defect detector. Reviewers worked concrete cases through the architecture and reported only faults they could show. Every finding below changed the plan, and the last column names the test or run that covers the fix. The test names are those of ``dv/tests/tests.txt`` and the unit testbenches. Results of the latest run are in the README.
 
 First round
 ===========
@@ -119,6 +119,41 @@ Second round
      - medium
      - A commit bit. A frame start takes the working set only after a commit, otherwise it repeats the previous frame's set.
      - ``commit_semantics``, ``ratio_mid_frame``
+
+Third round
+===========
+
+The denoiser's edge-preserving spatial kernel, the zero-vector margin of the motion search and the reflected windows of the defect detector and the spatial kernel changed the plan. One reviewer read only the requirements and the changed sections and worked cases through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR1
+     - Hot pixels at (1, 100) and (3, 100) on a flat lane. With line 3 reflected into both outer rows, the one defect fills n6 and n7, so (1, 100) is not found.
+     - medium
+     - Neighbours are the distinct positions (eight inside, five on an edge, three in a corner), and the rank rule uses the second highest, the second lowest and the median of those.
+     - ``dpc_edge_pairs``
+   * - RR2
+     - With a large sigma (inverse sigma 3) and EDGE = 48, a dark tap 1,000,000 codes away is clamped to 65,535 and taken, so an edge is smeared by a quarter of full scale. The occlusion test clamps alike.
+     - medium
+     - The differences are 20 bits wide and the products 36 bits, split into 16x16 partial products.
+     - ``tnr_edge_kernel``
+   * - RR3
+     - A fixed margin of 64 keeps the zero vector on only 42% of flat noisy tiles at a sigma of 63 codes, because the SAD of noise grows with the noise.
+     - medium
+     - The margin adds the zero vector's own SAD shifted right by ME_ZERO.SHIFT (reset 1, half the SAD).
+     - ``denoise_psnr`` static scenes, ``motion_global`` flat noisy scene
+   * - RR4
+     - With only the centre taken, w = 4 is divided through recip(0x8000) = 65532, and a full-scale pixel moves by 64 codes.
+     - low
+     - A power-of-two weight sum is divided by a shift.
+     - ``tnr_edge_kernel``
 
 Found in testing
 ================
