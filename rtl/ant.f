@@ -26,9 +26,15 @@ rtl/me/ant_me_refine.v
 rtl/me/ant_me_search.v
 rtl/me/ant_me.v
 rtl/tnr/ant_tnr_sigma_index.v
+rtl/tnr/ant_tnr_delay.v
+rtl/tnr/ant_tnr_mul.v
+rtl/tnr/ant_tnr_norm.v
+rtl/tnr/ant_tnr_spatial.v
 rtl/tnr/ant_tnr_tables.v
 rtl/tnr/ant_tnr_window.v
 rtl/tnr/ant_tnr_lane.v
+rtl/tnr/ant_tnr_mc.v
+rtl/tnr/ant_tnr_out.v
 rtl/tnr/ant_tnr.v
 rtl/ref/ant_ref_compand.v
 rtl/ref/ant_ref_decompand.v

@@ -27,10 +27,10 @@ module ant_tnr_checker (
     tnr_wr_sb,
     ref_wr_ready,
     tnr_ev_frame_done,
-    tnr_alpha_s7,
-    tnr_spatial_s7,
-    tnr_valid_s7,
-    tnr_par_s7,
+    tnr_alpha_s8,
+    tnr_spatial_s8,
+    tnr_valid_s8,
+    tnr_par_s8,
     tnr_rsp_in_ready,
     tnr_rsp_count,
     tnr_bf_count,
@@ -72,10 +72,10 @@ module ant_tnr_checker (
   input logic [ANT_SB_W-1:0] tnr_wr_sb;
   input logic ref_wr_ready;
   input logic tnr_ev_frame_done;
-  input logic [ANT_LANES*TNR_ALPHA_W-1:0] tnr_alpha_s7;
-  input logic [ANT_LANES-1:0] tnr_spatial_s7;
-  input logic tnr_valid_s7;
-  input logic tnr_par_s7;
+  input logic [ANT_LANES*TNR_ALPHA_W-1:0] tnr_alpha_s8;
+  input logic [ANT_LANES-1:0] tnr_spatial_s8;
+  input logic tnr_valid_s8;
+  input logic tnr_par_s8;
   input logic tnr_rsp_in_ready;
   input logic [TNR_MC_CNT_W-1:0] tnr_rsp_count;
   input logic [TNR_BEAT_CNT_W-1:0] tnr_bf_count;
@@ -103,11 +103,11 @@ module ant_tnr_checker (
   end
 
   // RECURSION CAP
+  // Checked on both paths, since the cap holds for every table content.
   for (genvar lane = 0; lane < ANT_LANES; lane++) begin : g_cap
     a_alpha_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tnr_valid_s7 && !tnr_spatial_s7[lane]
-        |-> tnr_alpha_s7[lane*TNR_ALPHA_W+:TNR_ALPHA_W] <= cap_q[tnr_par_s7]);
+        tnr_valid_s8 |-> tnr_alpha_s8[lane*TNR_ALPHA_W+:TNR_ALPHA_W] <= cap_q[tnr_par_s8]);
   end
 
   // HANDSHAKE STABILITY
@@ -156,9 +156,18 @@ module ant_tnr_checker (
       tnr_wr_sb
   ));
 
+  // The flops clear on the level of rst_n, but a simulation that starts with rst_n low
+  // sees no falling edge, so the check begins at the second edge of a reset.
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !tnr_pix_ready && !tnr_mc_req_valid && !m_axis_tvalid && !tnr_wr_valid);
+      !rst_n && reset_seen_q |-> !tnr_pix_ready && !tnr_mc_req_valid && !m_axis_tvalid
+      && !tnr_wr_valid);
 
   // MOTION-COMPENSATED CREDITS
   logic req_fire;
@@ -303,15 +312,15 @@ bind ant_tnr ant_tnr_checker u_tnr_checker (
     .tnr_wr_sb        (tnr_wr_sb),
     .ref_wr_ready     (ref_wr_ready),
     .tnr_ev_frame_done(tnr_ev_frame_done),
-    .tnr_alpha_s7     (tnr_alpha_s7),
-    .tnr_spatial_s7   (tnr_spatial_s7),
-    .tnr_valid_s7     (tnr_valid_s[7]),
-    .tnr_par_s7       (tnr_sb_s[7][ANT_SB_PAR]),
+    .tnr_alpha_s8     (tnr_alpha_s8),
+    .tnr_spatial_s8   (tnr_spatial_s8),
+    .tnr_valid_s8     (tnr_valid_s[8]),
+    .tnr_par_s8       (tnr_sb_s[8][ANT_SB_PAR]),
     .tnr_rsp_in_ready (tnr_rsp_in_ready),
     .tnr_rsp_count    (tnr_rsp_count),
     .tnr_bf_count     (tnr_bf_count),
     .tnr_req_count    (tnr_req_count),
     .tnr_out_in_ready (tnr_out_in_ready),
-    .tnr_out_push     (tnr_valid_s[10]),
+    .tnr_out_push     (tnr_valid_s[TNR_PIPE_STAGES]),
     .tnr_out_count    (tnr_out_count)
 );

@@ -48,10 +48,9 @@ module ant_tnr (
   localparam integer BeatW = ANT_MDATA_W;
   localparam integer SigmaW = ANT_SIGMA_ENTRIES * TNR_ISG_W;
   localparam integer AlphaW = ANT_ALPHA_ENTRIES * TNR_ALPHA_W;
-  localparam integer BeatEntryW = 2 * BeatW + ANT_SB_W + 1 + ANT_BEAT_W + 4;
+  localparam integer BeatEntryW = 2 * BeatW + ANT_SB_W + 1 + ANT_BEAT_W + 2;
   localparam integer ReqEntryW = ANT_Y_W + ANT_BEAT_W + 2 * ANT_MV_W;
   localparam integer RspEntryW = BeatW + 1;
-  localparam integer OutEntryW = BeatW + ANT_SB_W + 1;
   localparam integer Stages = TNR_PIPE_STAGES;
 
   input wire clk;
@@ -117,7 +116,7 @@ module ant_tnr (
   assign tnr_in_bank = tnr_in_par ? csr_cfg_bank1 : csr_cfg_bank0;
   assign tnr_fc_in = {
     tnr_in_bank[ANT_CFG_HEIGHT_LSB+:ANT_CFG_HEIGHT_W],
-    tnr_in_bank[ANT_CFG_SPSH_LSB+:ANT_CFG_SPSH_W],
+    tnr_in_bank[ANT_CFG_EDGE_LSB+:ANT_CFG_EDGE_W],
     tnr_in_bank[ANT_CFG_SPWD_LSB+:ANT_CFG_SPW_W],
     tnr_in_bank[ANT_CFG_SPWE_LSB+:ANT_CFG_SPW_W],
     tnr_in_bank[ANT_CFG_SPWC_LSB+:ANT_CFG_SPW_W],
@@ -149,8 +148,8 @@ module ant_tnr (
   wire [ANT_BEAT_W-1:0] tnr_in_beat;
   wire [ANT_CFG_HEIGHT_W-1:0] tnr_in_height;
   wire [ANT_Y_W:0] tnr_in_line_next2;
-  wire [1:0] tnr_in_top_sel;
-  wire [1:0] tnr_in_bot_sel;
+  wire tnr_in_top_sel;
+  wire tnr_in_bot_sel;
 
   reg [ANT_BEAT_W-1:0] tnr_in_beat_q;
 
@@ -168,17 +167,16 @@ module ant_tnr (
     end
   end
 
-  // ROW SOURCES AFTER MIRRORING
-  // Line 0 takes line 2 for its upper row and line 1 itself; line H-2 takes itself for
-  // its lower row and line H-1 takes line H-3, which is the history line.
+  // ROW SOURCES AFTER REFLECTION
+  // Lines 0 and 1 take line y+2 for their upper row, and lines H-2 and H-1 take line y-2
+  // from the history for their lower row, so the centre line never stands in for a tap.
   assign tnr_in_height = me_out_sb[ANT_SB_SOF] ? tnr_fc_in[TNR_FC_H_LSB+:ANT_CFG_HEIGHT_W]
       : tnr_in_par ? tnr_fc1_q[TNR_FC_H_LSB+:ANT_CFG_HEIGHT_W]
       : tnr_fc0_q[TNR_FC_H_LSB+:ANT_CFG_HEIGHT_W];
   assign tnr_in_line_next2 = {1'b0, tnr_in_line} + {{(ANT_Y_W - 1) {1'b0}}, 2'd2};
-  assign tnr_in_top_sel = (tnr_in_line == {ANT_Y_W{1'b0}}) ? TNR_ROW_NEXT
-      : (tnr_in_line == {{(ANT_Y_W - 1) {1'b0}}, 1'b1}) ? TNR_ROW_CUR : TNR_ROW_HIST;
-  assign tnr_in_bot_sel = (tnr_in_line_next2 < {1'b0, tnr_in_height}) ? TNR_ROW_NEXT
-      : (tnr_in_line_next2 == {1'b0, tnr_in_height}) ? TNR_ROW_CUR : TNR_ROW_HIST;
+  assign tnr_in_top_sel = (tnr_in_line < {{(ANT_Y_W - 2) {1'b0}}, 2'd2}) ? TNR_ROW_NEXT
+      : TNR_ROW_HIST;
+  assign tnr_in_bot_sel = (tnr_in_line_next2 < {1'b0, tnr_in_height}) ? TNR_ROW_NEXT : TNR_ROW_HIST;
 
   // BEAT QUEUE
   // Holds beats while their reference pixels are fetched, so requests run ahead of the
@@ -212,18 +210,17 @@ module ant_tnr (
       .fifo_count    (tnr_bf_count)
   );
 
-  // MOTION-COMPENSATED REQUESTS
-  wire tnr_req_valid;
-  wire tnr_req_fire;
-  wire tnr_mc_credit;
+  // MOTION-COMPENSATED REQUESTS AND RESPONSES
+  wire tnr_rsp_valid;
+  wire tnr_rsp_pop;
   wire [ReqEntryW-1:0] tnr_req_in;
-  wire [ReqEntryW-1:0] tnr_req_out;
+  wire [RspEntryW-1:0] tnr_rsp_out;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only.
   wire [TNR_REQ_CNT_W-1:0] tnr_req_count;
+  wire tnr_rsp_in_ready;
+  wire [TNR_MC_CNT_W-1:0] tnr_rsp_count;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [TNR_MC_CNT_W-1:0] tnr_mc_cnt_q;
 
   assign tnr_req_in = {
     me_out_mev[ANT_MEV_MVY_LSB+:ANT_MV_W],
@@ -232,67 +229,28 @@ module ant_tnr (
     tnr_in_line
   };
 
-  ant_fifo #(
-      .WIDTH  (ReqEntryW),
-      .DEPTH  (TNR_REQ_DEPTH),
-      .COUNT_W(TNR_REQ_CNT_W)
-  ) u_req_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (tnr_in_fire && tnr_in_use_ref),
-      .fifo_in_ready (tnr_req_in_ready),
-      .fifo_in_data  (tnr_req_in),
-      .fifo_out_valid(tnr_req_valid),
-      .fifo_out_ready(tnr_req_fire),
-      .fifo_out_data (tnr_req_out),
-      .fifo_count    (tnr_req_count)
+  ant_tnr_mc u_mc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tnr_req_push    (tnr_in_fire && tnr_in_use_ref),
+      .tnr_req_in_ready(tnr_req_in_ready),
+      .tnr_req_in      (tnr_req_in),
+      .tnr_mc_req_valid(tnr_mc_req_valid),
+      .tnr_mc_req_line (tnr_mc_req_line),
+      .tnr_mc_req_beat (tnr_mc_req_beat),
+      .tnr_mc_req_mvx  (tnr_mc_req_mvx),
+      .tnr_mc_req_mvy  (tnr_mc_req_mvy),
+      .ref_mc_req_ready(ref_mc_req_ready),
+      .ref_mc_rsp_valid(ref_mc_rsp_valid),
+      .ref_mc_rsp_data (ref_mc_rsp_data),
+      .ref_mc_rsp_ok   (ref_mc_rsp_ok),
+      .tnr_rsp_valid   (tnr_rsp_valid),
+      .tnr_rsp_pop     (tnr_rsp_pop),
+      .tnr_rsp_out     (tnr_rsp_out),
+      .tnr_req_count   (tnr_req_count),
+      .tnr_rsp_in_ready(tnr_rsp_in_ready),
+      .tnr_rsp_count   (tnr_rsp_count)
   );
-
-  assign tnr_mc_credit    = (tnr_mc_cnt_q != TNR_MC_MAX[TNR_MC_CNT_W-1:0]);
-  assign tnr_mc_req_valid = tnr_req_valid && tnr_mc_credit;
-  assign tnr_req_fire     = tnr_mc_req_valid && ref_mc_req_ready;
-  assign tnr_mc_req_line  = tnr_req_out[0+:ANT_Y_W];
-  assign tnr_mc_req_beat  = tnr_req_out[ANT_Y_W+:ANT_BEAT_W];
-  assign tnr_mc_req_mvx   = tnr_req_out[ANT_Y_W+ANT_BEAT_W+:ANT_MV_W];
-  assign tnr_mc_req_mvy   = tnr_req_out[ANT_Y_W+ANT_BEAT_W+ANT_MV_W+:ANT_MV_W];
-
-  // MOTION-COMPENSATED RESPONSES
-  // The response has no ready. The credit count covers requests in flight and responses
-  // held here, so the queue can never be full when one arrives.
-  wire tnr_rsp_valid;
-  wire tnr_rsp_pop;
-  wire [RspEntryW-1:0] tnr_rsp_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only.
-  wire tnr_rsp_in_ready;
-  wire [TNR_MC_CNT_W-1:0] tnr_rsp_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ant_fifo #(
-      .WIDTH  (RspEntryW),
-      .DEPTH  (TNR_MC_MAX),
-      .COUNT_W(TNR_MC_CNT_W)
-  ) u_rsp_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (ref_mc_rsp_valid),
-      .fifo_in_ready (tnr_rsp_in_ready),
-      .fifo_in_data  ({ref_mc_rsp_ok, ref_mc_rsp_data}),
-      .fifo_out_valid(tnr_rsp_valid),
-      .fifo_out_ready(tnr_rsp_pop),
-      .fifo_out_data (tnr_rsp_out),
-      .fifo_count    (tnr_rsp_count)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tnr_mc_cnt_q <= {TNR_MC_CNT_W{1'b0}};
-    end else if (tnr_req_fire && !tnr_rsp_pop) begin
-      tnr_mc_cnt_q <= tnr_mc_cnt_q + 1'b1;
-    end else if (tnr_rsp_pop && !tnr_req_fire) begin
-      tnr_mc_cnt_q <= tnr_mc_cnt_q - 1'b1;
-    end
-  end
 
   // WINDOW
   wire tnr_win_fire;
@@ -321,8 +279,8 @@ module ant_tnr (
       .tnr_bf_sb      (tnr_bf_out[2*BeatW+:ANT_SB_W]),
       .tnr_bf_use_ref (tnr_bf_out[2*BeatW+ANT_SB_W]),
       .tnr_bf_beat    (tnr_bf_out[2*BeatW+ANT_SB_W+1+:ANT_BEAT_W]),
-      .tnr_bf_bot_sel (tnr_bf_out[2*BeatW+ANT_SB_W+1+ANT_BEAT_W+:2]),
-      .tnr_bf_top_sel (tnr_bf_out[2*BeatW+ANT_SB_W+3+ANT_BEAT_W+:2]),
+      .tnr_bf_bot_sel (tnr_bf_out[2*BeatW+ANT_SB_W+1+ANT_BEAT_W]),
+      .tnr_bf_top_sel (tnr_bf_out[2*BeatW+ANT_SB_W+2+ANT_BEAT_W]),
       .tnr_win_fire   (tnr_win_fire),
       .tnr_cur_valid  (tnr_cur_valid),
       .tnr_next_valid (tnr_next_valid),
@@ -392,41 +350,35 @@ module ant_tnr (
   /* verilator lint_off UNUSEDSIGNAL */
   // Each stage reads only the fields it needs from its frame's bundle.
   wire [TNR_FC_W-1:0] tnr_fc_cur;
-  wire [TNR_FC_W-1:0] tnr_fc_s3;
-  wire [TNR_FC_W-1:0] tnr_fc_s4;
   wire [TNR_FC_W-1:0] tnr_fc_s5;
   wire [TNR_FC_W-1:0] tnr_fc_s6;
-  wire [TNR_FC_W-1:0] tnr_fc_s9;
+  wire [TNR_FC_W-1:0] tnr_fc_s7;
+  wire [TNR_FC_W-1:0] tnr_fc_s19;
   /* verilator lint_on UNUSEDSIGNAL */
   wire tnr_sbank_cur;
-  wire [ANT_CFG_SPW_W-1:0] tnr_wc_s3;
-  wire [ANT_CFG_SPW_W-1:0] tnr_we_s3;
-  wire [ANT_CFG_SPW_W-1:0] tnr_wd_s3;
-  wire [ANT_CFG_SPSH_W-1:0] tnr_shift_s4;
-  wire [TNR_ROUND_W-1:0] tnr_round_s4;
+  wire [ANT_CFG_EDGE_W-1:0] tnr_edge_s5;
   wire [ANT_CFG_OCC_W-1:0] tnr_occ_s5;
-  wire tnr_abank_s5;
-  wire [ANT_CFG_SPSH_W-1:0] tnr_shift_s6;
-  wire [ANT_CFG_CAP_W-1:0] tnr_cap_s6;
-  wire tnr_en_s9;
+  wire tnr_abank_s6;
+  wire [ANT_CFG_SPW_W-1:0] tnr_wc_s6;
+  wire [ANT_CFG_SPW_W-1:0] tnr_we_s6;
+  wire [ANT_CFG_SPW_W-1:0] tnr_wd_s6;
+  wire [ANT_CFG_CAP_W-1:0] tnr_cap_s7;
+  wire tnr_en_s19;
 
   assign tnr_fc_cur = tnr_cur_sb[ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
-  assign tnr_fc_s3 = tnr_sb_s[3][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
-  assign tnr_fc_s4 = tnr_sb_s[4][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
   assign tnr_fc_s5 = tnr_sb_s[5][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
   assign tnr_fc_s6 = tnr_sb_s[6][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
-  assign tnr_fc_s9 = tnr_sb_s[9][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
+  assign tnr_fc_s7 = tnr_sb_s[7][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
+  assign tnr_fc_s19 = tnr_sb_s[19][ANT_SB_PAR] ? tnr_fc1_q : tnr_fc0_q;
   assign tnr_sbank_cur = tnr_fc_cur[TNR_FC_SBANK];
-  assign tnr_wc_s3 = tnr_fc_s3[TNR_FC_WC_LSB+:ANT_CFG_SPW_W];
-  assign tnr_we_s3 = tnr_fc_s3[TNR_FC_WE_LSB+:ANT_CFG_SPW_W];
-  assign tnr_wd_s3 = tnr_fc_s3[TNR_FC_WD_LSB+:ANT_CFG_SPW_W];
-  assign tnr_shift_s4 = tnr_fc_s4[TNR_FC_SH_LSB+:ANT_CFG_SPSH_W];
-  assign tnr_round_s4 = ({{(TNR_ROUND_W - 1) {1'b0}}, 1'b1} << tnr_shift_s4) >> 1;
+  assign tnr_edge_s5 = tnr_fc_s5[TNR_FC_EDGE_LSB+:ANT_CFG_EDGE_W];
   assign tnr_occ_s5 = tnr_fc_s5[TNR_FC_OCC_LSB+:ANT_CFG_OCC_W];
-  assign tnr_abank_s5 = tnr_fc_s5[TNR_FC_ABANK];
-  assign tnr_shift_s6 = tnr_fc_s6[TNR_FC_SH_LSB+:ANT_CFG_SPSH_W];
-  assign tnr_cap_s6 = tnr_fc_s6[TNR_FC_CAP_LSB+:ANT_CFG_CAP_W];
-  assign tnr_en_s9 = tnr_fc_s9[TNR_FC_TNR_EN];
+  assign tnr_abank_s6 = tnr_fc_s6[TNR_FC_ABANK];
+  assign tnr_wc_s6 = tnr_fc_s6[TNR_FC_WC_LSB+:ANT_CFG_SPW_W];
+  assign tnr_we_s6 = tnr_fc_s6[TNR_FC_WE_LSB+:ANT_CFG_SPW_W];
+  assign tnr_wd_s6 = tnr_fc_s6[TNR_FC_WD_LSB+:ANT_CFG_SPW_W];
+  assign tnr_cap_s7 = tnr_fc_s7[TNR_FC_CAP_LSB+:ANT_CFG_CAP_W];
+  assign tnr_en_s19 = tnr_fc_s19[TNR_FC_TNR_EN];
 
   // TABLES
   wire [SigmaW-1:0] tnr_sigma_bank0;
@@ -434,7 +386,7 @@ module ant_tnr (
   wire [AlphaW-1:0] tnr_alpha_bank0;
   wire [AlphaW-1:0] tnr_alpha_bank1;
   wire [SigmaW-1:0] tnr_sigma_cur;
-  wire [AlphaW-1:0] tnr_alpha_s5;
+  wire [AlphaW-1:0] tnr_alpha_s6;
 
   ant_tnr_tables u_tables (
       .clk            (clk),
@@ -451,14 +403,14 @@ module ant_tnr (
   );
 
   assign tnr_sigma_cur = tnr_sbank_cur ? tnr_sigma_bank1 : tnr_sigma_bank0;
-  assign tnr_alpha_s5  = tnr_abank_s5 ? tnr_alpha_bank1 : tnr_alpha_bank0;
+  assign tnr_alpha_s6  = tnr_abank_s6 ? tnr_alpha_bank1 : tnr_alpha_bank0;
 
   // PIXEL LANES
-  wire [BeatW-1:0] tnr_pix_s10;
+  wire [BeatW-1:0] tnr_pix_s20;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only.
-  wire [ANT_LANES*TNR_ALPHA_W-1:0] tnr_alpha_s7;
-  wire [ANT_LANES-1:0] tnr_spatial_s7;
+  wire [ANT_LANES*TNR_ALPHA_W-1:0] tnr_alpha_s8;
+  wire [ANT_LANES-1:0] tnr_spatial_s8;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar lane;
@@ -482,95 +434,46 @@ module ant_tnr (
           .tnr_mc_ref        (tnr_rsp_out[lane*PixW+:PixW]),
           .tnr_mc_ok         (tnr_cur_use_ref && tnr_rsp_out[BeatW]),
           .tnr_isg           (tnr_sigma_cur[tnr_sidx_lane*TNR_ISG_W+:TNR_ISG_W]),
-          .tnr_wc_s3         (tnr_wc_s3),
-          .tnr_we_s3         (tnr_we_s3),
-          .tnr_wd_s3         (tnr_wd_s3),
-          .tnr_round_s4      (tnr_round_s4),
+          .tnr_edge_s5       (tnr_edge_s5),
           .tnr_occ_s5        (tnr_occ_s5),
-          .tnr_alpha_tab_s5  (tnr_alpha_s5),
-          .tnr_shift_s6      (tnr_shift_s6),
-          .tnr_cap_s6        (tnr_cap_s6),
-          .tnr_en_s9         (tnr_en_s9),
-          .tnr_alpha_s7_out  (tnr_alpha_s7[lane*TNR_ALPHA_W+:TNR_ALPHA_W]),
-          .tnr_spatial_s7_out(tnr_spatial_s7[lane]),
-          .tnr_pix_s10       (tnr_pix_s10[lane*PixW+:PixW])
+          .tnr_alpha_tab_s6  (tnr_alpha_s6),
+          .tnr_wc_s6         (tnr_wc_s6),
+          .tnr_we_s6         (tnr_we_s6),
+          .tnr_wd_s6         (tnr_wd_s6),
+          .tnr_cap_s7        (tnr_cap_s7),
+          .tnr_en_s19        (tnr_en_s19),
+          .tnr_alpha_s8_out  (tnr_alpha_s8[lane*TNR_ALPHA_W+:TNR_ALPHA_W]),
+          .tnr_spatial_s8_out(tnr_spatial_s8[lane]),
+          .tnr_pix_s20       (tnr_pix_s20[lane*PixW+:PixW])
       );
     end
   endgenerate
 
-  // OUTPUT QUEUE
-  wire tnr_out_valid;
+  // OUTPUT QUEUE AND FORK
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only.
   wire tnr_out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [OutEntryW-1:0] tnr_out_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only.
   wire [TNR_OUT_CNT_W-1:0] tnr_out_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [BeatW-1:0] tnr_out_data;
-  wire [ANT_SB_W-1:0] tnr_out_sb;
-  wire tnr_out_restart;
 
-  ant_fifo #(
-      .WIDTH  (OutEntryW),
-      .DEPTH  (TNR_OUT_DEPTH),
-      .COUNT_W(TNR_OUT_CNT_W)
-  ) u_out_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (tnr_valid_s[Stages]),
-      .fifo_in_ready (tnr_out_in_ready),
-      .fifo_in_data  ({tnr_restart_s[Stages], tnr_sb_s[Stages], tnr_pix_s10}),
-      .fifo_out_valid(tnr_out_valid),
-      .fifo_out_ready(tnr_retire),
-      .fifo_out_data (tnr_out_entry),
-      .fifo_count    (tnr_out_count)
+  ant_tnr_out u_out (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tnr_out_push     (tnr_valid_s[Stages]),
+      .tnr_out_in       ({tnr_restart_s[Stages], tnr_sb_s[Stages], tnr_pix_s20}),
+      .tnr_out_in_ready (tnr_out_in_ready),
+      .tnr_out_count    (tnr_out_count),
+      .tnr_retire       (tnr_retire),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tuser     (m_axis_tuser),
+      .m_axis_tlast     (m_axis_tlast),
+      .tnr_wr_valid     (tnr_wr_valid),
+      .tnr_wr_data      (tnr_wr_data),
+      .tnr_wr_sb        (tnr_wr_sb),
+      .ref_wr_ready     (ref_wr_ready),
+      .tnr_ev_frame_done(tnr_ev_frame_done)
   );
-
-  assign tnr_out_data    = tnr_out_entry[0+:BeatW];
-  assign tnr_out_sb      = tnr_out_entry[BeatW+:ANT_SB_W];
-  assign tnr_out_restart = tnr_out_entry[BeatW+ANT_SB_W];
-
-  // FORK TO THE OUTPUT AND THE REFERENCE WRITER
-  // Each side takes the head beat once. The beat leaves when both have taken it.
-  wire tnr_axis_fire;
-  wire tnr_wr_fire;
-
-  reg  tnr_axis_done_q;
-  reg  tnr_wr_done_q;
-  reg  tnr_ev_done_q;
-
-  assign m_axis_tvalid = tnr_out_valid && !tnr_axis_done_q;
-  assign tnr_wr_valid = tnr_out_valid && !tnr_wr_done_q;
-  assign tnr_axis_fire = m_axis_tvalid && m_axis_tready;
-  assign tnr_wr_fire = tnr_wr_valid && ref_wr_ready;
-  assign tnr_retire = tnr_out_valid && (tnr_axis_done_q || tnr_axis_fire)
-      && (tnr_wr_done_q || tnr_wr_fire);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tnr_axis_done_q <= 1'b0;
-      tnr_wr_done_q   <= 1'b0;
-      tnr_ev_done_q   <= 1'b0;
-    end else begin
-      tnr_axis_done_q <= !tnr_retire && (tnr_axis_done_q || tnr_axis_fire);
-      tnr_wr_done_q   <= !tnr_retire && (tnr_wr_done_q || tnr_wr_fire);
-      tnr_ev_done_q   <= tnr_axis_fire && tnr_out_sb[ANT_SB_EOF];
-    end
-  end
-
-  assign m_axis_tdata = tnr_out_data;
-  assign m_axis_tuser = {
-    tnr_out_restart,
-    tnr_out_sb[ANT_SB_UNT_LSB+:3],
-    tnr_out_sb[ANT_SB_REP_LSB+:3],
-    tnr_out_sb[ANT_SB_SOF]
-  };
-  assign m_axis_tlast = tnr_out_sb[ANT_SB_EOL];
-  assign tnr_wr_data = tnr_out_data;
-  assign tnr_wr_sb = tnr_out_sb;
-  assign tnr_ev_frame_done = tnr_ev_done_q;
 
 endmodule

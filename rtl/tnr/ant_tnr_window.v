@@ -50,8 +50,8 @@ module ant_tnr_window (
   input wire [ANT_SB_W-1:0] tnr_bf_sb;
   input wire tnr_bf_use_ref;
   input wire [ANT_BEAT_W-1:0] tnr_bf_beat;
-  input wire [1:0] tnr_bf_top_sel;
-  input wire [1:0] tnr_bf_bot_sel;
+  input wire tnr_bf_top_sel;
+  input wire tnr_bf_bot_sel;
   input wire tnr_win_fire;
   output wire tnr_cur_valid;
   output wire tnr_next_valid;
@@ -131,8 +131,8 @@ module ant_tnr_window (
   reg tnr_use_ref_h1;
   reg [1:0] tnr_lane_h1;
   reg tnr_bank_h1;
-  reg [1:0] tnr_top_sel_h1;
-  reg [1:0] tnr_bot_sel_h1;
+  reg tnr_top_sel_h1;
+  reg tnr_bot_sel_h1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +155,7 @@ module ant_tnr_window (
     end
   end
 
-  // ROW MIRRORING
+  // ROW REFLECTION
   wire [TNR_HIST_WORD_W-1:0] tnr_word_h1;
   wire [BeatW-1:0] tnr_hist_h1;
   wire [BeatW-1:0] tnr_top_h1;
@@ -164,10 +164,8 @@ module ant_tnr_window (
 
   assign tnr_word_h1 = tnr_bank_h1 ? tnr_rdata[1] : tnr_rdata[0];
   assign tnr_hist_h1 = tnr_word_h1[tnr_lane_h1*BeatW+:BeatW];
-  assign tnr_top_h1 = (tnr_top_sel_h1 == TNR_ROW_NEXT) ? tnr_row2_h1
-      : (tnr_top_sel_h1 == TNR_ROW_CUR) ? tnr_row0_h1 : tnr_hist_h1;
-  assign tnr_bot_h1 = (tnr_bot_sel_h1 == TNR_ROW_NEXT) ? tnr_row2_h1
-      : (tnr_bot_sel_h1 == TNR_ROW_CUR) ? tnr_row0_h1 : tnr_hist_h1;
+  assign tnr_top_h1  = (tnr_top_sel_h1 == TNR_ROW_NEXT) ? tnr_row2_h1 : tnr_hist_h1;
+  assign tnr_bot_h1  = (tnr_bot_sel_h1 == TNR_ROW_NEXT) ? tnr_row2_h1 : tnr_hist_h1;
   assign tnr_rows_h1 = {tnr_bot_h1, tnr_row0_h1, tnr_top_h1};
 
   // SIGMA INDEX OF THE CURRENT PIXELS
@@ -221,8 +219,9 @@ module ant_tnr_window (
   assign tnr_cur_sidx    = tnr_sidx_q;
 
   // COLUMN TAPS
-  // Row r of the packed rows is 0 for line y-2, 1 for line y and 2 for line y+2. Columns
-  // past the left edge mirror into the current beat at SOL, past the right edge at EOL.
+  // Row r of the packed rows is 0 for line y-2, 1 for line y and 2 for line y+2. A column
+  // past the left edge at SOL reads column x+2 and one past the right edge at EOL reads
+  // column x-2, both in the current beat.
   wire tnr_sol_q;
   wire tnr_eol_q;
   wire [RowsW-1:0] tnr_west;
@@ -238,12 +237,12 @@ module ant_tnr_window (
         localparam integer Base = row * BeatW;
         if (lane < 2) begin : g_left
           assign tnr_west[Base+lane*PixW+:PixW] = tnr_sol_q
-              ? tnr_rows_q[Base+(2-lane)*PixW+:PixW] : tnr_prev_rows_q[row*HalfW+lane*PixW+:PixW];
+              ? tnr_rows_q[Base+(lane+2)*PixW+:PixW] : tnr_prev_rows_q[row*HalfW+lane*PixW+:PixW];
           assign tnr_east[Base+lane*PixW+:PixW] = tnr_rows_q[Base+(lane+2)*PixW+:PixW];
         end else begin : g_right
           assign tnr_west[Base+lane*PixW+:PixW] = tnr_rows_q[Base+(lane-2)*PixW+:PixW];
           assign tnr_east[Base+lane*PixW+:PixW] = tnr_eol_q
-              ? tnr_rows_q[Base+(4-lane)*PixW+:PixW] : tnr_rows_h1[Base+(lane-2)*PixW+:PixW];
+              ? tnr_rows_q[Base+(lane-2)*PixW+:PixW] : tnr_rows_h1[Base+(lane-2)*PixW+:PixW];
         end
       end
     end
