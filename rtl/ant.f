@@ -41,5 +41,7 @@ rtl/ref/ant_ref_mc.v
 rtl/ref/ant_ref_rf.v
 rtl/ref/ant_ref.v
 rtl/csr/ant_csr_events.v
+rtl/csr/ant_csr_config.v
+rtl/csr/ant_csr_ports.v
 rtl/csr/ant_csr.v
 rtl/top/ant_top.v
