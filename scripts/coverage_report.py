@@ -6,6 +6,9 @@ import sys
 from pathlib import Path
 
 UNITS = ["ing", "dpc", "mrg", "me", "tnr", "ref", "csr", "common", "top"]
+# Units held to the target one by one, not only in the total.
+TARGET_UNITS = ["ing", "dpc", "mrg", "me", "tnr", "ref", "csr"]
+SECTIONS = ["lines", "cover"]
 
 
 def fail(message):
@@ -34,22 +37,46 @@ def line_set(ranges):
 
 
 # WAIVERS
+# The file has a [lines] section of "file:line[-line] reason" and a [cover] section of
+# "cover_name reason". Both sections must be present, and every other line is an error.
 def read_waivers(path):
-    waivers = []
-    if not path or not Path(path).exists():
-        return waivers
+    waivers, covers = [], []
+    if not Path(path).exists():
+        fail(f"no waiver file {path}")
+    section = None
+    seen = set()
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)", text)
-        if not match or len(match.group(4).split()) < 3:
-            fail(f"{path}:{number}: a waiver is 'file:line[-line] reason', with a real reason")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        waivers.append({"file": match.group(1), "lines": set(range(first, last + 1)),
-                        "text": text, "used": False})
-    return waivers
+        header = re.fullmatch(r"\[(\w+)\]", text)
+        if header:
+            section = header.group(1)
+            if section not in SECTIONS or section in seen:
+                fail(f"{path}:{number}: unknown or repeated section [{section}]")
+            seen.add(section)
+            continue
+        if section == "lines":
+            match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", text)
+            if not match or len(match.group(4).split()) < 3:
+                fail(f"{path}:{number}: a line waiver is 'file:line[-line] reason', with a real reason")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            if last < first:
+                fail(f"{path}:{number}: line range runs backwards")
+            waivers.append({"file": match.group(1), "lines": set(range(first, last + 1)),
+                            "text": text, "used": False})
+        elif section == "cover":
+            match = re.fullmatch(r"(c_\w+)\s+(\S.*)", text)
+            if not match or len(match.group(2).split()) < 3:
+                fail(f"{path}:{number}: a cover waiver is 'c_name reason', with a real reason")
+            covers.append({"name": match.group(1), "text": text})
+        else:
+            fail(f"{path}:{number}: line outside a section")
+    missing = [name for name in SECTIONS if name not in seen]
+    if missing:
+        fail(f"{path}: no section {', '.join('[' + name + ']' for name in missing)}")
+    return waivers, covers
 
 
 def waived(waivers, file, lines):
@@ -115,7 +142,7 @@ def main():
     parser.add_argument("--dat-dir", required=True)
     parser.add_argument("--known")
     parser.add_argument("--summary", required=True)
-    parser.add_argument("--waivers")
+    parser.add_argument("--waivers", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", required=True)
     args = parser.parse_args()
@@ -127,7 +154,7 @@ def main():
     if not Path(args.data).exists():
         fail(f"no merged data file {args.data}")
     points = read_points(args.data)
-    waivers = read_waivers(args.waivers)
+    waivers, cover_waivers = read_waivers(args.waivers)
 
     # Line and branch are Verilator's own point types. Line points are always blocks, case items
     # and the legs of if-else-if chains. Branch points are both legs of every other if, an absent
@@ -147,7 +174,7 @@ def main():
                 waived_points += 1
             else:
                 measured.append(entry)
-        elif not page.startswith(("v_line/", "v_branch/", "v_toggle/", "v_expr/")):
+        elif page.startswith("v_user/"):
             user.append(entry + (fields.get("h", ""),))
     check_summary(args.summary, points)
 
@@ -190,20 +217,47 @@ def main():
     total = [sum(entry[i] for entry in totals.values()) for i in range(4)]
     print(f"total        {figures(total)}")
 
-    if user:
-        hit = sum(1 for item in user if item[6] > 0)
-        print(f"user cover points: {hit} hit, {len(user) - hit} missed")
-        for file, line, _, comment, _, _, count, hier in user:
-            if count == 0:
-                print(f"  missed {file}:{line} {hier} {comment}")
-    else:
-        print("user cover points: none in the build")
+    failures = []
 
+    # COVER POINTS
+    # A cover point counts by its label. One that is never hit must carry a waiver with a reason.
+    if not user:
+        fail("no cover point in the data; the build needs --coverage-user and the cover checker")
+    names = collections.Counter(item[3] for item in user)
+    doubled = sorted(name for name, count in names.items() if count > 1)
+    if doubled:
+        fail("cover point label used more than once: " + ", ".join(doubled))
+    waived_covers = {item["name"]: item for item in cover_waivers}
+    hit = sum(1 for item in user if item[6] > 0)
+    print(f"cover points: {len(user)}, {hit} hit, {len(user) - hit} missed")
+    for file, line, _, name, _, _, count, hier in sorted(user, key=lambda item: item[3]):
+        if count > 0:
+            if name in waived_covers:
+                failures.append(f"cover point {name} is hit but waived")
+            continue
+        if name in waived_covers:
+            print(f"  waived {name} ({file}:{line}): {waived_covers[name]['text'].split(None, 1)[1]}")
+        else:
+            print(f"  missed {name} ({file}:{line})")
+            failures.append(f"cover point {name} missed")
+    known_names = set(names)
+    for item in cover_waivers:
+        if item["name"] not in known_names:
+            failures.append(f"cover waiver names no cover point: {item['name']}")
+
+    # TARGETS
+    for unit in TARGET_UNITS:
+        entry = totals.get(unit)
+        if not entry or not entry[1] or not entry[3]:
+            failures.append(f"rtl/{unit} has no line or branch points")
+            continue
+        for name, offset in (("line", 0), ("branch", 2)):
+            value = percent(entry[offset], entry[offset + 1])
+            if value < args.target:
+                failures.append(f"rtl/{unit} {name} coverage {value:.1f}% is below {args.target:g}%")
     lowest = min(percent(total[0], total[1]), percent(total[2], total[3]))
-    if lowest >= args.target:
-        print(f"coverage target {args.target:g}%: met")
-    else:
-        print(f"coverage target {args.target:g}%: missed ({lowest:.1f}%)")
+    if lowest < args.target:
+        failures.append(f"total coverage {lowest:.1f}% is below {args.target:g}%")
 
     # UNCOVERED REGIONS
     # Spans of points never hit are joined across lines that no point spans, and the largest
@@ -233,6 +287,13 @@ def main():
             kinds = " ".join(sorted(set(labels), key=labels.index)[:4])
             out.write(f"{file}:{first}-{last} ({size} lines; {kinds}) {text[:60]}\n")
     print(f"uncovered regions: {args.uncovered}")
+
+    if failures:
+        for text in failures:
+            print(f"coverage: {text}")
+        print(f"coverage target {args.target:g}% in every unit and every cover point: missed")
+        sys.exit(1)
+    print(f"coverage target {args.target:g}% in every unit and every cover point: met")
 
 
 if __name__ == "__main__":
