@@ -48,25 +48,31 @@ test: $(SIM_BIN) $(TEST_LIST)
 		dv/tests/known_failing.txt $(TEST_JOBS)
 
 # DENOISING FIGURES
-# Each sequence of make_scene.py runs through the block once. A missed target is printed as a
+# Each sequence of make_scene.py runs through the block once, at the reset values of every
+# register apart from the scene's own settings and tables. A missed target is printed as a
 # figure, so only a failed test or a sequence psnr.py cannot read stops the target. PSNR_ARGS
-# passes denoiser settings to the test, for example +OCC=1023 or +SPATIAL=04000010.
+# passes denoiser settings to the test for exploration, for example +OCC=64 or +EDGE=32.
 PSNR_DIR ?= $(SIM_DIR)/psnr
-PSNR_ARGS ?= +OCC=1023
+PSNR_ARGS ?=
+PSNR_SEQUENCES := static static_smooth moving moving_fast
 
 .PHONY: psnr
 
 psnr: $(SIM_BIN) psnr-scenes
-	@for kind in static moving; do \
-	  mkdir -p $(PSNR_DIR)/$$kind; \
+	@for name in $(PSNR_SEQUENCES); do \
+	  rm -rf $(PSNR_DIR)/$$name; mkdir -p $(PSNR_DIR)/$$name; \
 	  $(SIM_BIN) +TEST=denoise_psnr +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
-	    +SCENE=$(ACC_DIR)/scenes/$$kind +RESULTS=$(PSNR_DIR)/$$kind $(PSNR_ARGS) > $(PSNR_DIR)/$$kind.log 2>&1; \
-	  if ! grep -q "^TEST PASSED" $(PSNR_DIR)/$$kind.log; then \
-	    grep -m3 -E "ERROR|TEST FAILED|%Error" $(PSNR_DIR)/$$kind.log; exit 1; fi; \
-	  $(ACC_PYTHON) dv/accuracy/psnr.py --results $(PSNR_DIR)/$$kind $(ACC_DIR)/scenes/$$kind \
-	    > $(PSNR_DIR)/$$kind.txt 2>&1; \
-	  cat $(PSNR_DIR)/$$kind.txt; \
-	  if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(PSNR_DIR)/$$kind.txt || \
-	    grep -q "cannot read" $(PSNR_DIR)/$$kind.txt; then exit 1; fi; \
+	    +SCENE=$(ACC_DIR)/scenes/$$name +RESULTS=$(PSNR_DIR)/$$name +PATH_DIR=$(PSNR_DIR)/$$name \
+	    $(PSNR_ARGS) > $(PSNR_DIR)/$$name.log 2>&1; \
+	  if ! grep -q "^TEST PASSED" $(PSNR_DIR)/$$name.log; then \
+	    echo "$$name: the test failed"; \
+	    grep -m3 -E "ERROR|TEST FAILED|%Error" $(PSNR_DIR)/$$name.log; exit 1; fi; \
+	  $(ACC_PYTHON) dv/accuracy/psnr.py --results $(PSNR_DIR)/$$name $(ACC_DIR)/scenes/$$name \
+	    > $(PSNR_DIR)/$$name.txt 2>&1; \
+	  echo "== $$name"; cat $(PSNR_DIR)/$$name.txt; \
+	  if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(PSNR_DIR)/$$name.txt || \
+	    grep -q "cannot read" $(PSNR_DIR)/$$name.txt; then exit 1; fi; \
 	done
-	@grep -h -E "static gain|moving region" $(PSNR_DIR)/static.txt $(PSNR_DIR)/moving.txt
+	@for name in $(PSNR_SEQUENCES); do \
+	  grep -h -E "static gain|moving region|spatial path" $(PSNR_DIR)/$$name.txt | sed "s/^/$$name: /"; \
+	done

@@ -8,16 +8,21 @@ from scipy import ndimage
 USAGE = """\
 usage: make_scene.py [options] OUTDIR
 
-Writes two synthetic three-exposure Bayer sequences with Poisson-Gaussian noise
+Writes synthetic three-exposure Bayer sequences with Poisson-Gaussian noise
 and their ground truth, one folder each:
 
-  OUTDIR/static/   still scene
-  OUTDIR/moving/   the same scene with a textured block moving across it
+  OUTDIR/static/         still textured scene
+  OUTDIR/static_smooth/  still scene of smooth gradients
+  OUTDIR/moving/         the textured scene with a textured block moving
+                         across it at --speed
+  OUTDIR/moving_fast/    the same block entering through the top and left
+                         frame edges at --fast-speed, across tile borders
 
 Files in each folder (n is the frame number, three digits from 000):
 
   scene.txt          settings, one "name value" pair per line:
                        kind       static or moving
+                       content    textured or smooth
                        width      W, a multiple of 16
                        height     H, a multiple of 16
                        frames     number of frames
@@ -51,6 +56,8 @@ options:
   --gain A           shot-noise slope in codes per code, noise_a / 256 (default 1.0)
   --read V           read-noise variance in codes squared, noise_b (default 4)
   --speed DX DY      block motion in pixels per frame, even (default 4 2)
+  --fast-speed DX DY motion of the edge-crossing block, even, at most 16
+                     (default 16 6)
   --seed S           generator seed (default 1)
 """
 
@@ -70,6 +77,7 @@ def parse():
     parser.add_argument("--gain", type=float, default=1.0)
     parser.add_argument("--read", type=int, default=4)
     parser.add_argument("--speed", type=int, nargs=2, default=[4, 2])
+    parser.add_argument("--fast-speed", type=int, nargs=2, default=[16, 6])
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.help or args.outdir is None:
@@ -77,8 +85,11 @@ def parse():
         sys.exit(0 if args.help else 2)
     if args.width % 16 or args.height % 16 or args.width < 16 or args.height < 16:
         sys.exit("width and height must be multiples of 16")
-    if args.speed[0] % 2 or args.speed[1] % 2:
-        sys.exit("motion must be even to keep the Bayer phase")
+    for dx, dy in (args.speed, args.fast_speed):
+        if dx % 2 or dy % 2:
+            sys.exit("motion must be even to keep the Bayer phase")
+        if abs(dx) > 16 or abs(dy) > 16:
+            sys.exit("motion must stay within the search range of 16 pixels")
     return args
 
 
@@ -100,6 +111,16 @@ def background(width, height, top, rng):
     return np.clip(scene, 1.0, top)
 
 
+def smooth_background(width, height, top, rng):
+    """Gentle gradients only: a ramp with broad swells and no fine detail."""
+    yy, xx = np.mgrid[0:height, 0:width].astype(np.float64)
+    ramp = np.exp(np.log(20.0) + (np.log(top) - np.log(20.0)) * xx / (width - 1))
+    swell = ndimage.gaussian_filter(rng.standard_normal((height, width)), sigma=12.0)
+    swell /= np.abs(swell).max()
+    tilt = 0.1 * (yy / (height - 1) - 0.5)
+    return np.clip(ramp * (1.0 + 0.2 * swell + tilt), 1.0, top)
+
+
 def block(width, height, top, rng):
     size = (max(8, height // 4), max(8, width // 8))
     pattern = ndimage.gaussian_filter(rng.standard_normal(size), sigma=1.0)
@@ -117,6 +138,19 @@ def place(scene, patch, y0, x0):
         out[ys, xs] = patch[ys.start - y0:ys.stop - y0, xs.start - x0:xs.stop - x0]
         mask[ys, xs] = 1
     return out, mask
+
+
+def moving(scene, patch, count, y0, x0, speed):
+    """Frames with the patch moved by speed per frame, and masks of frame n or n-1."""
+    frames = []
+    masks = []
+    previous = None
+    for n in range(count):
+        moved, mask = place(scene, patch, y0 + n * speed[1], x0 + n * speed[0])
+        frames.append(mosaic(moved))
+        masks.append(mask if previous is None else (mask | previous))
+        previous = mask
+    return frames, masks
 
 
 def mosaic(radiance):
@@ -137,10 +171,11 @@ def write_hex(name, pixels):
         handle.write("\n".join(f"{v:03x}" for v in pixels.ravel()) + "\n")
 
 
-def write_sequence(folder, kind, args, settings, frames_truth, masks, rng):
+def write_sequence(folder, kind, content, args, settings, frames_truth, masks, rng):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "scene.txt"), "w") as handle:
         handle.write(f"kind {kind}\n")
+        handle.write(f"content {content}\n")
         for name, value in settings:
             handle.write(f"{name} {value}\n")
     ratios = [1.0] + list(args.ratios)
@@ -169,27 +204,29 @@ def main():
     ]
 
     scene = background(args.width, args.height, top, rng)
+    smooth = smooth_background(args.width, args.height, top, rng)
     patch = block(args.width, args.height, top, rng)
 
     # STATIC
     still = mosaic(scene)
-    write_sequence(os.path.join(args.outdir, "static"), "static", args, settings,
+    write_sequence(os.path.join(args.outdir, "static"), "static", "textured", args, settings,
+                   [still] * args.frames, None, rng)
+    still = mosaic(smooth)
+    write_sequence(os.path.join(args.outdir, "static_smooth"), "static", "smooth", args, settings,
                    [still] * args.frames, None, rng)
 
     # MOVING
-    frames = []
-    masks = []
-    previous = None
-    y0 = (args.height - patch.shape[0]) // 2
-    for n in range(args.frames):
-        x0 = 2 + n * args.speed[0]
-        moved, mask = place(scene, patch, y0 + n * args.speed[1] - args.frames, x0)
-        frames.append(mosaic(moved))
-        masks.append(mask if previous is None else (mask | previous))
-        previous = mask
-    write_sequence(os.path.join(args.outdir, "moving"), "moving", args, settings, frames, masks, rng)
-    print(f"wrote {args.frames} static and {args.frames} moving frames of "
-          f"{args.width}x{args.height} to {args.outdir}")
+    y0 = (args.height - patch.shape[0]) // 2 - args.frames
+    frames, masks = moving(scene, patch, args.frames, y0, 2, args.speed)
+    write_sequence(os.path.join(args.outdir, "moving"), "moving", "textured", args, settings,
+                   frames, masks, rng)
+    y0 = -patch.shape[0] // 2
+    x0 = -patch.shape[1] // 2
+    frames, masks = moving(scene, patch, args.frames, y0, x0, args.fast_speed)
+    write_sequence(os.path.join(args.outdir, "moving_fast"), "moving", "textured", args, settings,
+                   frames, masks, rng)
+    print(f"wrote four sequences of {args.frames} frames of {args.width}x{args.height} "
+          f"to {args.outdir}")
 
 
 if __name__ == "__main__":

@@ -27,12 +27,19 @@ truth value of the sequence on that scale.
   moving sequence   PSNR over the mask, pooled over frames 1 and up,
                     target output at most 0.5 dB below merged
 
+For a moving sequence the model's path maps are read as well, path_<n>.txt
+with H lines of W characters, '1' where the pixel took the spatial path
+(+PATH_DIR of the testbench). The number of moving-region pixels on the
+spatial path is reported, and a sequence where none took it fails, because
+then the occlusion fallback was never exercised.
+
 The last line reads "N passed, M failed"; the exit status is 1 on any failure
 or missing file.
 
 options:
   --results DIR      folder with the testbench's frames (default SCENE_DIR)
   --frame N          frame for the static gain (default 7, the eighth frame)
+  --paths DIR        folder with the path maps (default the results folder)
 """
 
 STATIC_GAIN_DB = 4.0
@@ -45,6 +52,7 @@ def parse():
     parser.add_argument("scene", nargs="?")
     parser.add_argument("--results")
     parser.add_argument("--frame", type=int, default=7)
+    parser.add_argument("--paths")
     args = parser.parse_args()
     if args.help or args.scene is None:
         print(USAGE, end="")
@@ -79,6 +87,15 @@ def read_frame(folder, stem, height, width):
     raise FileNotFoundError(f"{os.path.join(folder, stem)}.hex (or .txt, .npy) is missing")
 
 
+def read_path(folder, number, height, width):
+    name = os.path.join(folder, f"path_{number}.txt")
+    with open(name) as handle:
+        lines = handle.read().split()
+    if len(lines) != height or any(len(line) != width or set(line) - {"0", "1"} for line in lines):
+        raise ValueError(f"{name} is not {height} lines of {width} characters 0 or 1")
+    return np.array([[char == "1" for char in line] for line in lines], bool)
+
+
 def psnr(peak, error_sum, count):
     mse = error_sum / max(1, count)
     return float("inf") if mse == 0 else 10.0 * np.log10(peak * peak / mse)
@@ -101,8 +118,11 @@ def main():
         merged = [read_frame(results_dir, f"merged_{n:03d}", height, width) for n in range(frames)]
         output = [read_frame(results_dir, f"output_{n:03d}", height, width) for n in range(frames)]
         masks = None
+        paths = None
         if kind == "moving":
             masks = [np.load(os.path.join(args.scene, f"mask_{n:03d}.npy")).astype(bool) for n in range(frames)]
+            path_dir = args.paths or results_dir
+            paths = [read_path(path_dir, n, height, width) for n in range(frames)]
     except (OSError, KeyError, ValueError) as problem:
         print(f"cannot read the sequence: {problem}")
         print("0 passed, 1 failed")
@@ -155,6 +175,14 @@ def main():
                   f"difference {after - before:+.2f} dB over {count} pixels (limit -{MOVING_LOSS_DB:g} dB)")
             passed += ok
             failed += not ok
+
+        # SPATIAL PATH IN THE MOVING REGION
+        spatial = sum(int((paths[n] & masks[n]).sum()) for n in range(1, frames))
+        ok = spatial > 0
+        print(f"{'PASS' if ok else 'FAIL'} spatial path: {spatial} of {count} moving-region pixels "
+              f"in frames 1 to {frames - 1}")
+        passed += ok
+        failed += not ok
 
     if kind not in ("static", "moving"):
         print(f"FAIL unknown sequence kind {kind}")

@@ -274,32 +274,42 @@ class test_denoise_psnr extends ant_test;
   // Sigma entry i covers companded codes 1024 i to 1024 i + 1023, taken at its middle. The
   // entry is 65536 / sigma, so nd counts sixteenths of sigma. Alpha entry i serves differences of
   // i / 4 sigma. A static pixel's difference to the reference has a deviation of about 1.1 sigma,
-  // so alpha stays at the cap up to two sigma and falls to zero at three, where TNR_OCC (48 at
-  // reset) takes the spatial path anyway.
+  // but the merge's noise model reads up to a quarter low on the bright ramps, where most of the
+  // error lies. So alpha stays at its full value up to three sigma and falls to zero at five,
+  // and a pixel leaves the recursion only well past the noise. +ALPHA_FULL and +ALPHA_ZERO move
+  // the two corners, in quarters of sigma.
   function void derive_tables();
     real sigma;
     real z;
     int  v;
+    int  full = 12;
+    int  zero = 20;
+    if ($value$plusargs("ALPHA_FULL=%d", v)) full = v;
+    if ($value$plusargs("ALPHA_ZERO=%d", v)) zero = v;
+    if (zero <= full) zero = full + 1;
     for (int i = 0; i < 64; i++) begin
       sigma = merged_sigma(real'(ant_decompand(16'(1024 * i + 512))));
       v = int'(65536.0 / sigma + 0.5);
       if (v > 65535) v = 65535;
       if (v < 1) v = 1;
-      z = real'(i) / 4.0;
+      z = real'(i);
       for (int b = 0; b < 2; b++) begin
         tables.sigma[b][i] = 16'(v);
-        tables.alpha[b][i] = z <= 2.0 ? 8'd240 : z >= 3.0 ? 8'd0 : 8'(int'(240.0 * (3.0 - z)));
+        tables.alpha[b][i] = z <= real'(full) ? 8'd240 : z >= real'(zero) ? 8'd0
+            : 8'(int'(240.0 * (real'(zero) - z) / real'(zero - full)));
       end
     end
     for (int b = 0; b < 2; b++)
     for (int i = 0; i < 24; i++) tables.noise[b][i] = {16'(noise_b), 16'(noise_a)};
     ant_log::info($sformatf(
-                  "tables: a %0d b %0d, inverse sigma %0d at index 0, %0d at 32, %0d at 63",
+                  "tables: a %0d b %0d, inverse sigma %0d at index 0, %0d at 32, %0d at 63, alpha full to %0d and zero from %0d quarter sigma",
                   noise_a,
                   noise_b,
                   tables.sigma[0][0],
                   tables.sigma[0][32],
-                  tables.sigma[0][63]
+                  tables.sigma[0][63],
+                  full,
+                  zero
                   ));
   endfunction
 
@@ -339,27 +349,63 @@ class test_denoise_psnr extends ant_test;
     ant_log::info($sformatf("wrote %0d merged and output frames to %s", frames, results_dir));
   endfunction
 
-  // Other denoiser settings stay at their reset values unless given on the command line.
+  // Denoiser, motion and CTRL enables take the register reset values, as software that loads
+  // only the scene's settings and tables would leave them. Plusargs override them for
+  // exploration.
+  bit [31:0] edge_word;
+  bit [31:0] zero_word;
+
   function void settings_override();
     int v;
+    bit [31:0] ctrl = ant_model_csr::reset_value(ANT_REG_CTRL);
+    bit [31:0] spatial = ant_model_csr::reset_value(ANT_REG_TNR_SPATIAL);
+    cfg.tnr_en = ctrl[8];
+    cfg.me_en = ctrl[9];
+    cfg.ghost_en = ctrl[10];
+    cfg.dpcs_en = ctrl[11];
+    cfg.dpcd_en = ctrl[12];
+    cfg.cap = ant_model_csr::reset_value(ANT_REG_TNR_CAP);
+    cfg.occ = ant_model_csr::reset_value(ANT_REG_TNR_OCC);
+    cfg.spwc = spatial[7:0];
+    cfg.spwe = spatial[15:8];
+    cfg.spwd = spatial[23:16];
+    cfg.spsh = 0;
+    edge_word = ant_model_csr::reset_value(ANT_REG_TNR_EDGE);
+    zero_word = ant_model_csr::reset_value(ANT_REG_ME_ZERO);
     if ($value$plusargs("OCC=%d", v)) cfg.occ = v;
     if ($value$plusargs("CAP=%d", v)) cfg.cap = v;
     if ($value$plusargs("SPATIAL=%h", v)) begin
       cfg.spwc = v[7:0];
       cfg.spwe = v[15:8];
       cfg.spwd = v[23:16];
-      cfg.spsh = v[27:24];
     end
+    if ($value$plusargs("EDGE=%d", v)) edge_word = v;
+    if ($value$plusargs("ZERO=%h", v)) zero_word = v;
+    if ($value$plusargs("ME_EN=%d", v)) cfg.me_en = v[0];
+    if ($value$plusargs("DPCD_EN=%d", v)) cfg.dpcd_en = v[0];
+    if ($value$plusargs("GHOST_EN=%d", v)) cfg.ghost_en = v[0];
     ant_log::info($sformatf(
-                  "denoiser: cap %0d occ %0d spatial %0d/%0d/%0d >> %0d",
+                  "denoiser: cap %0d occ %0d spatial %0d/%0d/%0d edge %0d, ME_ZERO %08h, motion search %0d",
                   cfg.cap,
                   cfg.occ,
                   cfg.spwc,
                   cfg.spwe,
                   cfg.spwd,
-                  cfg.spsh
+                  edge_word,
+                  zero_word,
+                  cfg.me_en
                   ));
   endfunction
+
+  // The whole set is committed at once, with the two registers the set does not cover.
+  task setup_denoiser();
+    env.write_tables(tables);
+    env.write_set(cfg, 0);
+    env.apb.write(ANT_REG_TNR_EDGE, edge_word);
+    env.apb.write(ANT_REG_ME_ZERO, zero_word);
+    env.apb.write(ANT_REG_COMMAND, 32'h1);
+    scene.follow(cfg);
+  endtask
 
   virtual task body();
     if (!$value$plusargs("SCENE=%s", scene_dir)) begin
@@ -376,7 +422,7 @@ class test_denoise_psnr extends ant_test;
     derive_tables();
     env.model.keep_stages = 1;
     env.sb.capture = 1;
-    setup();
+    setup_denoiser();
     repeat (frames) send(frame());
     env.drain();
     write_results();
