@@ -7,6 +7,7 @@ rtl/ing/ant_ing_port.v
 rtl/ing/ant_ing_pool.v
 rtl/ing/ant_ing_align.v
 rtl/ing/ant_ing.v
+rtl/dpc/ant_dpc_mode.v
 rtl/dpc/ant_dpc_lane.v
 rtl/dpc/ant_dpc_rank.v
 rtl/dpc/ant_dpc_map.v

@@ -106,7 +106,7 @@ Let k be the number of neighbours, n0 <= n1 <= ... <= n(k-1) their values in asc
 - the pixel is cold if P + T < n1,
 - M(y, x) = (ni + nj + 1) >> 1, the median of the neighbours, for even k the mean of the two middle ones rounded up.
 
-For k = 8 this is n6, n1 and (n3 + n4 + 1) >> 1.
+For k = 8 this is n6, n1 and (n3 + n4 + 1) >> 1. A pixel with a single neighbour (k = 1) is never hot or cold, because neither side has a second place, and its M is that neighbour. This happens on line 0 or 1 with line y+2 untrusted, in columns 0, 1, W-2 and W-1.
 
 The sums are exact (13 bits). Because the test uses the second highest and second lowest neighbour, a pixel stays hot or cold when one of its eight neighbours is a defect too, so two adjacent same-color defects are both caught, horizontally, vertically or diagonally. A pixel cannot be hot and cold at once.
 

@@ -303,37 +303,21 @@ module ant_dpc (
   wire [ANT_EXP_N*ANT_DPC_MODE_W-1:0] mode_line;
   wire [ ANT_EXP_N*ANT_DPC_ROW_W-1:0] top_line;
   wire [ ANT_EXP_N*ANT_DPC_ROW_W-1:0] bottom_line;
+  wire [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] rows_line;
 
   generate
     for (lane = 0; lane < ANT_EXP_N; lane = lane + 1) begin : g_mode
-      wire unt_cur;
-      wire above_ok;
-      wire below_ok;
-
-      assign unt_cur = sb_cur[ANT_SB_UNT_LSB+lane];
-      assign above_ok = above_exists && !sb_above[ANT_SB_UNT_LSB+lane];
-      assign below_ok = below_exists && !sb_below[ANT_SB_UNT_LSB+lane];
-      assign mode_line[lane*ANT_DPC_MODE_W+:ANT_DPC_MODE_W] = !unt_cur ? ANT_DPC_MODE_RAW
-          : (above_ok && below_ok) ? ANT_DPC_MODE_MEAN
-          : above_ok ? ANT_DPC_MODE_ABOVE
-          : below_ok ? ANT_DPC_MODE_BELOW
-          : above_exists ? ANT_DPC_MODE_ABOVE : ANT_DPC_MODE_ZERO;
-
-      // Line y+2 is used only when trusted, because its concealment would
-      // need line y+4. Otherwise it is replaced by the row above.
-      wire below_row;
-      wire line_one;
-      wire [ANT_DPC_ROW_W-1:0] above_row;
-
-      assign below_row = below_exists && !sb_below[ANT_SB_UNT_LSB+lane];
-      assign line_one = (sb_cur[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 1);
-      assign above_row = above_exists ? ANT_DPC_ROW_ABOVE
-          : line_one ? ANT_DPC_ROW_CUR
-          : below_row ? ANT_DPC_ROW_BELOW : ANT_DPC_ROW_CUR;
-      assign top_line[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W] = above_row;
-      assign bottom_line[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W] = below_row ? ANT_DPC_ROW_BELOW
-          : below_exists ? (above_exists ? ANT_DPC_ROW_ABOVE : ANT_DPC_ROW_CUR)
-          : cur_last ? ANT_DPC_ROW_ABOVE : ANT_DPC_ROW_CUR;
+      ant_dpc_mode u_mode (
+          .unt_cur     (sb_cur[ANT_SB_UNT_LSB+lane]),
+          .unt_above   (sb_above[ANT_SB_UNT_LSB+lane]),
+          .unt_below   (sb_below[ANT_SB_UNT_LSB+lane]),
+          .above_exists(above_exists),
+          .below_exists(below_exists),
+          .mode_line   (mode_line[lane*ANT_DPC_MODE_W+:ANT_DPC_MODE_W]),
+          .top_line    (top_line[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W]),
+          .bottom_line (bottom_line[lane*ANT_DPC_ROW_W+:ANT_DPC_ROW_W]),
+          .rows_line   (rows_line[lane*ANT_DPC_ROWS_W+:ANT_DPC_ROWS_W])
+      );
     end
   endgenerate
 
@@ -341,6 +325,7 @@ module ant_dpc (
   reg [ANT_EXP_N*ANT_DPC_MODE_W-1:0] iss_mode_q;
   reg [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_top_q;
   reg [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_bottom_q;
+  reg [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] iss_rows_q;
   reg [ANT_SB_W-1:0] iss_sb_q;
   reg [ANT_DPC_ADDR_W-1:0] iss_last_word_q;
   reg s1_valid_q;
@@ -352,6 +337,7 @@ module ant_dpc (
   wire [ANT_EXP_N*ANT_DPC_MODE_W-1:0] iss_mode;
   wire [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_top;
   wire [ANT_EXP_N*ANT_DPC_ROW_W-1:0] iss_bottom;
+  wire [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] iss_rows;
   wire [ANT_SB_W-1:0] iss_sb;
   wire [ANT_DPC_ADDR_W-1:0] iss_last_word;
   wire queue_room;
@@ -361,6 +347,7 @@ module ant_dpc (
   assign iss_mode = iss_first ? mode_line : iss_mode_q;
   assign iss_top = iss_first ? top_line : iss_top_q;
   assign iss_bottom = iss_first ? bottom_line : iss_bottom_q;
+  assign iss_rows = iss_first ? rows_line : iss_rows_q;
   assign iss_sb = iss_first ? sb_cur : iss_sb_q;
   assign iss_last_word = iss_first ? line_last_word_q[iss_bank_q] : iss_last_word_q;
   assign queue_room = ({1'b0, queue_count_q} + {2'b00, s1_valid_q} + {2'b00, s2_valid_q})
@@ -391,6 +378,7 @@ module ant_dpc (
       iss_mode_q      <= mode_line;
       iss_top_q       <= top_line;
       iss_bottom_q    <= bottom_line;
+      iss_rows_q      <= rows_line;
       iss_sb_q        <= sb_cur;
       iss_last_word_q <= line_last_word_q[iss_bank_q];
     end
@@ -428,9 +416,11 @@ module ant_dpc (
 
   // WORD PIPELINE
   reg [ANT_SB_W-1:0] sb_s1;
+  reg [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] rows_s1;
   reg first_s1;
   reg last_s1;
   reg [ANT_SB_W-1:0] sb_s2;
+  reg [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] rows_s2;
   reg first_s2;
   reg last_s2;
 
@@ -451,11 +441,13 @@ module ant_dpc (
   always @(posedge clk) begin
     if (iss_fire) begin
       sb_s1    <= iss_sb;
+      rows_s1  <= iss_rows;
       first_s1 <= iss_first;
       last_s1  <= (iss_word_q == iss_last_word);
     end
     if (s1_valid_q) begin
       sb_s2    <= sb_s1;
+      rows_s2  <= rows_s1;
       first_s2 <= first_s1;
       last_s2  <= last_s1;
     end
@@ -466,6 +458,7 @@ module ant_dpc (
   reg [ANT_DPC_WORD_W-1:0] queue_top_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg [ANT_DPC_WORD_W-1:0] queue_bottom_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg [ANT_SB_W-1:0] queue_sb_q[0:ANT_DPC_QUEUE_DEPTH-1];
+  reg [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] queue_rows_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg queue_first_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg queue_last_q[0:ANT_DPC_QUEUE_DEPTH-1];
   reg [ANT_DPC_QUEUE_PTR_W-1:0] queue_wr_q;
@@ -486,6 +479,7 @@ module ant_dpc (
       queue_top_q[queue_wr_q]    <= top_s2;
       queue_bottom_q[queue_wr_q] <= bottom_s2;
       queue_sb_q[queue_wr_q]     <= sb_s2;
+      queue_rows_q[queue_wr_q]   <= rows_s2;
       queue_first_q[queue_wr_q]  <= first_s2;
       queue_last_q[queue_wr_q]   <= last_s2;
     end
@@ -583,6 +577,7 @@ module ant_dpc (
       .dpc_src_mid   (src_mid),
       .dpc_src_bottom(src_bottom),
       .dpc_src_sb    (src_sb),
+      .dpc_src_rows  (queue_rows_q[queue_rd_q]),
       .dpc_src_ready (src_ready),
       .dpc_mask_valid(mask_valid),
       .dpc_mask_data (mask_data),

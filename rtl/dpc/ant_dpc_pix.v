@@ -9,6 +9,7 @@ module ant_dpc_pix (
     dpc_src_mid,
     dpc_src_bottom,
     dpc_src_sb,
+    dpc_src_rows,
     dpc_src_ready,
     dpc_mask_valid,
     dpc_mask_data,
@@ -45,6 +46,7 @@ module ant_dpc_pix (
   input wire [ANT_TRIPLE_W-1:0] dpc_src_mid;
   input wire [ANT_TRIPLE_W-1:0] dpc_src_bottom;
   input wire [ANT_SB_W-1:0] dpc_src_sb;
+  input wire [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] dpc_src_rows;
   output wire dpc_src_ready;
 
   // MAP HITS
@@ -67,6 +69,7 @@ module ant_dpc_pix (
   reg cur_valid_q;
   reg [ANT_TRIPLE_W-1:0] cur_row_q[0:2];
   reg [ANT_SB_W-1:0] cur_sb_q;
+  reg [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] cur_rows_q;
   reg [ANT_EXP_N*ROW_HALF-1:0] left_q[0:2];  // columns x-2 and x-1, per lane
   reg [ANT_DPC_OUT_CNT_W-1:0] credit_q;
   wire [ANT_TRIPLE_W-1:0] src_row[0:2];
@@ -110,37 +113,25 @@ module ant_dpc_pix (
           left_q[r][l*ROW_HALF+:ROW_HALF] <= cur_row_q[r][l*ANT_IN_DATA_W+2*ANT_PIX_W+:ROW_HALF];
         end
       end
-      cur_sb_q <= dpc_src_sb;
+      cur_sb_q   <= dpc_src_sb;
+      cur_rows_q <= dpc_src_rows;
     end
   end
 
   // WINDOW ASSEMBLY
-  // Columns outside the line are mirrored, -1 to 1, -2 to 2, W to W-2 and
-  // W+1 to W-3.
+  // Columns outside the line hold whatever the neighbouring line left there.
+  // Their taps are the reflected copies of taps inside, so the rank unit
+  // leaves them out.
   reg [ANT_EXP_N*ANT_DPC_ROW_BITS-1:0] win_build[0:2];
 
   always @(*) begin
     for (r = 0; r < 3; r = r + 1) begin
       for (l = 0; l < ANT_EXP_N; l = l + 1) begin
+        win_build[r][l*ANT_DPC_ROW_BITS+:ROW_HALF] = left_q[r][l*ROW_HALF+:ROW_HALF];
         win_build[r][l*ANT_DPC_ROW_BITS+2*ANT_PIX_W+:ANT_IN_DATA_W] =
             cur_row_q[r][l*ANT_IN_DATA_W+:ANT_IN_DATA_W];
-        if (cur_sol) begin
-          win_build[r][l*ANT_DPC_ROW_BITS+:ANT_PIX_W] =
-              cur_row_q[r][l*ANT_IN_DATA_W+2*ANT_PIX_W+:ANT_PIX_W];
-          win_build[r][l*ANT_DPC_ROW_BITS+ANT_PIX_W+:ANT_PIX_W] =
-              cur_row_q[r][l*ANT_IN_DATA_W+ANT_PIX_W+:ANT_PIX_W];
-        end else begin
-          win_build[r][l*ANT_DPC_ROW_BITS+:ROW_HALF] = left_q[r][l*ROW_HALF+:ROW_HALF];
-        end
-        if (cur_eol) begin
-          win_build[r][l*ANT_DPC_ROW_BITS+6*ANT_PIX_W+:ANT_PIX_W] =
-              cur_row_q[r][l*ANT_IN_DATA_W+2*ANT_PIX_W+:ANT_PIX_W];
-          win_build[r][l*ANT_DPC_ROW_BITS+7*ANT_PIX_W+:ANT_PIX_W] =
-              cur_row_q[r][l*ANT_IN_DATA_W+ANT_PIX_W+:ANT_PIX_W];
-        end else begin
-          win_build[r][l*ANT_DPC_ROW_BITS+6*ANT_PIX_W+:ROW_HALF] =
-              src_row[r][l*ANT_IN_DATA_W+:ROW_HALF];
-        end
+        win_build[r][l*ANT_DPC_ROW_BITS+6*ANT_PIX_W+:ROW_HALF] =
+            src_row[r][l*ANT_IN_DATA_W+:ROW_HALF];
       end
     end
   end
@@ -158,6 +149,9 @@ module ant_dpc_pix (
   reg win_valid_q;
   reg [ANT_EXP_N*ANT_DPC_ROW_BITS-1:0] win_row_q[0:2];
   reg [ANT_CFG_DPC_THR_W-1:0] win_thr_q;
+  reg [ANT_EXP_N*ANT_DPC_ROWS_W-1:0] win_rows_q;
+  reg win_sol_q;
+  reg win_eol_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +166,10 @@ module ant_dpc_pix (
       for (r = 0; r < 3; r = r + 1) begin
         win_row_q[r] <= win_build[r];
       end
-      win_thr_q <= cur_fc[ANT_DPC_FC_THR_LSB+:ANT_CFG_DPC_THR_W];
+      win_thr_q  <= cur_fc[ANT_DPC_FC_THR_LSB+:ANT_CFG_DPC_THR_W];
+      win_rows_q <= cur_rows_q;
+      win_sol_q  <= cur_sol;
+      win_eol_q  <= cur_eol;
     end
   end
 
@@ -223,8 +220,31 @@ module ant_dpc_pix (
       assign mid    = win_row_q[1][lane*ANT_DPC_ROW_BITS+:ANT_DPC_ROW_BITS];
       assign bottom = win_row_q[2][lane*ANT_DPC_ROW_BITS+:ANT_DPC_ROW_BITS];
 
+      wire top_used;
+      wire bottom_used;
+
+      assign top_used = win_rows_q[lane*ANT_DPC_ROWS_W+ANT_DPC_ROWS_TOP];
+      assign bottom_used = win_rows_q[lane*ANT_DPC_ROWS_W+ANT_DPC_ROWS_BOTTOM];
+
       for (pix = 0; pix < ANT_LANES; pix = pix + 1) begin : g_pix
         wire [ANT_DPC_NB*ANT_PIX_W-1:0] neighbours;
+        wire [ANT_DPC_NB-1:0] used;
+        wire left_used;
+        wire right_used;
+
+        // Columns x-2 < 0 and x+2 >= W reflect onto x+2 and x-2.
+        assign left_used = !(win_sol_q && (pix < 2));
+        assign right_used = !(win_eol_q && (pix >= ANT_LANES - 2));
+        assign used = {
+          bottom_used && right_used,
+          bottom_used,
+          bottom_used && left_used,
+          right_used,
+          left_used,
+          top_used && right_used,
+          top_used,
+          top_used && left_used
+        };
 
         assign neighbours = {
           bottom[(pix+4)*ANT_PIX_W+:ANT_PIX_W],
@@ -240,6 +260,7 @@ module ant_dpc_pix (
         ant_dpc_rank u_rank (
             .clk          (clk),
             .dpc_nb       (neighbours),
+            .dpc_nb_used  (used),
             .dpc_pix      (mid[(pix+2)*ANT_PIX_W+:ANT_PIX_W]),
             .dpc_thr_s3   (thr_q[3]),
             .dpc_pix_s5   (pix_s5[(lane*ANT_LANES+pix)*ANT_PIX_W+:ANT_PIX_W]),

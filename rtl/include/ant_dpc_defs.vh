@@ -33,11 +33,21 @@ localparam integer ANT_DPC_ROW_W = 2;
 localparam [1:0] ANT_DPC_ROW_ABOVE = 2'd0;  // concealed line y-2 from its bank
 localparam [1:0] ANT_DPC_ROW_CUR = 2'd1;  // concealed line y itself
 localparam [1:0] ANT_DPC_ROW_BELOW = 2'd2;  // trusted line y+2 from its bank
+localparam integer ANT_DPC_ROWS_W = 2;  // outer rows in use
+localparam integer ANT_DPC_ROWS_TOP = 0;
+localparam integer ANT_DPC_ROWS_BOTTOM = 1;
 
 // PIXEL PIPELINE
 localparam integer ANT_DPC_WIN_PIX = ANT_LANES + 4;  // columns x-2 to x+5 of a beat
 localparam integer ANT_DPC_ROW_BITS = ANT_DPC_WIN_PIX * ANT_PIX_W;
-localparam integer ANT_DPC_NB = 8;  // neighbours of a pixel
+localparam integer ANT_DPC_NB = 8;  // neighbour taps of a pixel, fewer in use at the frame edges
+localparam integer ANT_DPC_COUNT_W = 4;  // neighbours in use, 0 to 8
+localparam integer ANT_DPC_PICK_W = 3;  // sorted places read, by neighbours in use
+localparam [2:0] ANT_DPC_PICK_8 = 3'd0;
+localparam [2:0] ANT_DPC_PICK_5 = 3'd1;
+localparam [2:0] ANT_DPC_PICK_3 = 3'd2;
+localparam [2:0] ANT_DPC_PICK_2 = 3'd3;
+localparam [2:0] ANT_DPC_PICK_1 = 3'd4;
 localparam integer ANT_DPC_SUM_W = ANT_PIX_W + 1;
 localparam integer ANT_DPC_PIPE = 7;  // beats in flight from the window to the output FIFO
 localparam integer ANT_DPC_OUT_DEPTH = 10;
