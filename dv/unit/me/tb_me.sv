@@ -8,7 +8,11 @@ module tb_me;
   `include "ant_me_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+`ifdef TB_ME_WIDTH
+  localparam int W = `TB_ME_WIDTH;
+`else
   localparam int W = 128;
+`endif
   localparam int H = 64;
   localparam int Wb = W / 4;
   localparam int Hb = H / 4;
@@ -16,7 +20,7 @@ module tb_me;
   localparam int TH = H / 16;
   localparam int NF = 21;
   localparam int RfLatency = 6;
-  localparam int MaxCycles = 600000;
+  localparam int MaxCycles = 20 * NF * H * W / 4;
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
