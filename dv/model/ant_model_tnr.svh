@@ -11,7 +11,7 @@ class ant_model_tnr;
     return t.sigma[c.sbank][code[15:10]];
   endfunction
 
-  // Normalized difference, full 20-bit difference times inverse sigma
+  // Normalized difference on the full 20-bit difference
   static function int normalized(bit [19:0] a, bit [19:0] b, bit [15:0] isg);
     longint unsigned d;
     longint unsigned n;
