@@ -43,6 +43,9 @@ class ant_model_ing;
   longint timeout_cycle;
   int c0;
   longint last_start0;
+  bit last_start_real;  // the current period began with a real exposure-0 line start
+  longint line_period;  // P, the latest period between two real starts
+  bit period_known;
   longint last_beat;
   int status[3][];
   bit assigned[3][];
@@ -58,6 +61,7 @@ class ant_model_ing;
   int balance[3];
   int period_count[3];
   ant_ing_line period_lines[3][$];
+  bit start_late[3];  // frame start may belong to the next period
 
   // POOL
   // The model cannot see the output handshake, so slots are freed at the earliest cycle the
@@ -132,6 +136,9 @@ class ant_model_ing;
     timed_out = 0;
     c0 = 1;
     last_start0 = cycle;
+    last_start_real = 1;
+    line_period = 0;
+    period_known = 0;
     last_beat = cycle;
     owed = 0;
     all_final = 0;
@@ -159,6 +166,7 @@ class ant_model_ing;
       balance[e] = 0;
       period_count[e] = 0;
       period_lines[e].delete();
+      start_late[e] = 0;
     end
   endfunction
 
@@ -277,12 +285,21 @@ class ant_model_ing;
   endfunction
 
   // EXPOSURE-0 LINE STARTS AND PERIOD ENDS
-  function void period_end(longint cycle);
+  function void period_end(longint cycle, bit virtual_start);
     ant_ing_line l;
     int k;
     int renumbered;
     for (int e = 1; e < expn; e++) begin
       if (!started[e]) continue;
+
+      // Moved frame start, the period carries on
+      if (start_late[e] && virtual_start) begin
+        start_late[e] = 0;
+        stagger[e]++;
+        continue;
+      end
+      start_late[e] = 0;
+
       balance[e] = balance[e] + period_count[e] - 1;
       if (period_count[e] == 1 && balance[e] < 0 && period_lines[e][0].index < height - 1) begin
         l = period_lines[e][0];
@@ -332,9 +349,14 @@ class ant_model_ing;
   function int start0(longint cycle, bit virtual_start);
     int index = c0;
     if (c0 < 8191) c0++;
+    if (!virtual_start && last_start_real) begin
+      line_period = cycle - last_start0;
+      period_known = 1;
+    end
     last_start0 = cycle;
+    last_start_real = !virtual_start;
     if (virtual_start) declare_missing(0, index, cycle);
-    period_end(cycle);
+    period_end(cycle, virtual_start);
     backstop(cycle);
     return index;
   endfunction
@@ -357,6 +379,12 @@ class ant_model_ing;
     for (int y = 0; y < height; y++) if (status[e][y] == OWED) make_final(e, y, MISSING, cycle);
   endfunction
 
+  // After exposure 0's last line the timer follows the measured period.
+  function longint line_interval();
+    if (c0 >= height && period_known) return line_period;
+    return lto;
+  endfunction
+
   // Runs the timers up to the cycle; a beat in that cycle may still stop them.
   function void run_timers(longint cycle, bit with_beat, bit real_start0);
     longint t_close;
@@ -365,7 +393,7 @@ class ant_model_ing;
     longint first;
     forever begin
       t_close = (open && all_final) ? eof_cycle : NEVER;
-      t_virtual = (open && !timed_out && lto != 0) ? last_start0 + lto : NEVER;
+      t_virtual = (open && !timed_out && lto != 0) ? last_start0 + line_interval() : NEVER;
       t_timeout = (open && !timed_out && fto != 0) ? last_beat + fto : NEVER;
       if (!(t_close < cycle || (with_beat && t_close == cycle))) t_close = NEVER;
       if (!(t_virtual < cycle || (with_beat && t_virtual == cycle && !real_start0)))
@@ -466,6 +494,8 @@ class ant_model_ing;
         period_count[e] = 1;
         next_index[e] = 1;
         period_lines[e].delete();
+        start_late[e] = last_start_real && period_known &&
+            cycle >= last_start0 + line_period - line_period / 8;
         cur = new_line(cycle, e, 0, 1);
         period_lines[e].push_back(cur);
         return;
