@@ -279,6 +279,24 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - throughput_4k
      - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
      - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
+   * - fault_slverr_me_row
+     - ME_EN = 1, 128 x 96, a texture moving by up to 16 pixels a frame. SLVERR on words 3 and 4 of line 56 of buffer A, the middle of the window of tile row 3, so frame 1's fill stops there and tile rows 2 to 5 take the spatial path. The window is removed once frame 2 has started. Six frames
+     - RD_ERR counted once, refine requests in frame 1, no AR offered after the error beat before frame 3 starts, frame 2 restarted and frames 1, 3, 4 and 5 with a reference
+   * - fault_decerr_me_row
+     - As above with DECERR on line 40 of buffer B (tile row 2), which frame 2 reads, so tile rows 1 to 5 go spatial. Seven frames
+     - As above, with frame 3 restarted
+   * - fault_recovery
+     - ME_EN, GHOST_EN and DPCD_EN on, a texture moving by up to 8 pixels a frame, W = 128 on odd seeds and 64 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated, lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (after the frame's last W beat, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model
+     - For each fault the counter of its event moves (RD_ERR by exactly one), and the first frame accepted after the fault frame closes whole, matches the model and restarts. It keeps its reference after a lost exposure-0 frame start, and either is accepted after an extra line or a line of index 3
+   * - dpc_edge_pairs
+     - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
+     - The model's correction changes every defect pixel of every frame, EV_DPC_DYNAMIC above zero, EV_DPC_STATIC zero
+   * - me_full_width
+     - W = 3840, H = 64, four frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
+     - Every frame matches, three with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
+   * - me_full_frame
+     - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
+     - As ``me_full_width``
 
 Cover points
 ------------

@@ -12,6 +12,13 @@ typedef struct {
   bit [1:0] resp;
 } ant_err_window_t;
 
+// ONE READ ADDRESS AS THE MEMORY TOOK IT
+typedef struct {
+  longint cycle;  // handshake
+  longint offered;  // first cycle of ARVALID for this request
+  bit [31:0] addr;
+} ant_ar_rec_t;
+
 // AXI4 DRAM RESPONDER
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
 // and ready stalls, errors by address, a window in which it answers nothing, and reset with the
@@ -69,6 +76,12 @@ class ant_axi_responder;
   longint unwritten_reads;
   int max_reads_out;
   bit trace = 0;
+
+  // READ AND WRITE TIMELINE
+  ant_ar_rec_t ar_log[$];
+  longint rd_err_cycles[$];  // R beats taken with SLVERR or DECERR
+  longint last_w_cycle = -1;
+  longint ar_offered = -1;
 
   function new(virtual ant_axi_if v, virtual ant_sys_if s, ant_rng r);
     vif = v;
@@ -135,6 +148,7 @@ class ant_axi_responder;
     r_beat = 0;
     aw_beat = 0;
     aw_resp = 2'b00;
+    ar_offered = -1;
   endfunction
 
   task run();
@@ -173,8 +187,11 @@ class ant_axi_responder;
     stop = stopped();
 
     // HANDSHAKES OF THIS EDGE
+    if (vif.arvalid && ar_offered < 0) ar_offered = now;
     if (vif.arvalid && vif.arready) begin
       req_t q;
+      ar_log.push_back('{now, ar_offered, vif.araddr});
+      ar_offered = -1;
       q.addr = vif.araddr;
       q.len = int'(vif.arlen);
       q.due = now + rng.range(lat_min, lat_max);
@@ -184,6 +201,7 @@ class ant_axi_responder;
       if (rd_q.size() > max_reads_out) max_reads_out = rd_q.size();
     end
     if (vif.rvalid && vif.rready) begin
+      if (vif.rresp != 2'b00) rd_err_cycles.push_back(now);
       if (r_beat == rd_q[0].len) begin
         void'(rd_q.pop_front());
         r_beat = 0;
@@ -200,6 +218,7 @@ class ant_axi_responder;
       if (trace) ant_log::info($sformatf("axi: AW %08h len %0d", q.addr, q.len));
     end
     if (vif.wvalid && vif.wready) begin
+      last_w_cycle = now;
       w_q.push_back('{vif.wdata, vif.wstrb, vif.wlast});
       if (trace && vif.wlast) ant_log::info("axi: W last");
     end

@@ -177,6 +177,21 @@ class ant_env;
     model.set_write_error(lo, hi, resp);
   endfunction
 
+  // Errors end for the responder and the model together.
+  function void clear_errors();
+    axi.rd_err.delete();
+    axi.wr_err.delete();
+    model.clear_errors();
+  endfunction
+
+  task read_counters(output int unsigned v[ANT_EV_N]);
+    bit [31:0] r;
+    for (int i = 0; i < ANT_EV_N; i++) begin
+      apb.read(ANT_REG_CNT_BASE + 12'(4 * i), r);
+      v[i] = r[15:0];
+    end
+  endtask
+
   // END OF TEST
   // Waits until the sensor is done, every expected frame is out and the bus is quiet.
   task drain(longint limit = 400000);

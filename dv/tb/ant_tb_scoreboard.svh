@@ -1,3 +1,14 @@
+// ONE OUTPUT FRAME AS THE SCOREBOARD CLOSED IT
+typedef struct {
+  int epoch;  // resets seen before the frame
+  int number;
+  bit restarted;
+  bit unpredictable;
+  bit whole;
+  int errors;
+  longint end_cycle;
+} ant_frame_result_t;
+
 // SCOREBOARD
 // Output beats are matched in order against the model's frames. Reference writes of frame n are
 // checked once the output of frame n+1 has ended, because frame n's writes all fall between the
@@ -22,6 +33,8 @@ class ant_scoreboard;
   ant_out_frame captured[$];
 
   // RESULTS
+  ant_frame_result_t results[$];
+  int epoch;
   int frames_checked;
   int frames_data_checked;
   int frames_restarted;
@@ -49,6 +62,7 @@ class ant_scoreboard;
     ref_seen.delete();
     dut_frames = 0;
     epoch_start = now;
+    epoch++;
   endfunction
 
   function bit pending();
@@ -147,6 +161,8 @@ class ant_scoreboard;
   endfunction
 
   function void frame_done(bit whole);
+    results.push_back('{epoch, int'(cur.number), cur.restarted, cur.unpredictable, whole, cur_errors,
+                        sink.last_cycle});
     frames_checked++;
     if (!cur.unpredictable) frames_data_checked++;
     if (cur.restarted) frames_restarted++;
@@ -255,6 +271,16 @@ class ant_scoreboard;
     while (model.ref_q.size() > 0) ref_pending.push_back(model.ref_q.pop_front());
     check_refs(now, 1);
     check_stray(now);
+  endfunction
+
+  // Result of frame number in the given epoch, 0 if it never closed.
+  function bit result_of(int in_epoch, int number, output ant_frame_result_t r);
+    foreach (results[i])
+    if (results[i].epoch == in_epoch && results[i].number == number) begin
+      r = results[i];
+      return 1;
+    end
+    return 0;
   endfunction
 
   function string summary();
