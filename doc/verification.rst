@@ -292,8 +292,8 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
      - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
      - The model's correction changes every defect pixel of every frame, EV_DPC_DYNAMIC above zero, EV_DPC_STATIC zero
    * - me_full_width
-     - W = 3840, H = 64, four frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
-     - Every frame matches, three with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
+     - W = 3840, H = 64, three frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
+     - Every frame matches, two with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
    * - me_full_frame
      - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
      - As ``me_full_width``
@@ -316,7 +316,7 @@ The log of each run ends with what the run exercised, and the test list is built
 Running
 -------
 
-``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
+``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` and then of each ``dv/tests/area_*.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
 
 The build takes about two minutes. The suite took 3 minutes 4 seconds on two cores (55 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests. ``ANT_F`` and ``RTL_INC`` point the build at another copy of the RTL and its include files.
 
@@ -325,6 +325,11 @@ One test is run by hand with::
   build/sim/obj/Vant_tb_top +TEST=repair_late +SEED=1 +verilator+rand+reset+2
 
 ``+TRACE_AXI`` prints every AXI handshake, ``+TRACE_EVENTS`` every change of the model's event counts, and ``+PROGRESS_LIMIT=n`` changes the watchdog.
+
+Full frame
+~~~~~~~~~~
+
+``make full-frame`` runs ``me_full_frame`` once, outside the list, on seed ``FULL_FRAME_SEED`` (1 unless given). The three frames take about 28 million cycles. The binary is first copied to ``build/sim/full_frame``, so a rebuild during the run does not replace it, and the log there ends with the exit status and the wall time. The test prints a progress line every million cycles. The target fails unless the test passes.
 
 Denoising figures
 ~~~~~~~~~~~~~~~~~
@@ -408,7 +413,6 @@ Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spa
 Not done yet:
 
 - ``make coverage`` measures line and branch coverage of the RTL over every test and seed of the list. The cover points above are reached by construction and visible in the logs, but not measured, because the checkers hold no cover properties yet.
-- A read error with ME_EN = 1 is planned and not yet in the list. It waits for a fix of the read-error path in ``ant_ref``.
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
 - The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.

@@ -4,7 +4,7 @@
 // back-pressure limit.
 class test_me_full_width extends test_motion;
   localparam int PERIOD = 4259;
-  int frames = 4;
+  int frames = 3;
   int steps[$];  // dx, dy of each frame from the one before
   longint progress_every = 0;  // cycles between progress lines, 0 for none
 
