@@ -134,7 +134,6 @@ class test_fault_recovery extends test_motion;
     cfg.width = (e.seed % 2 == 1) ? 128 : 64;
     cfg.height = 16 * rng.range(2, 3);
     cfg.ghost_en = 1;
-    cfg.dpcd_en = 1;
     cfg.derive();
     cfg.rd_wdog = 800;
     cfg.wr_wdog = 800;
