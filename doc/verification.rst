@@ -283,17 +283,107 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
 Cover points
 ------------
 
-The log of each run ends with what the run exercised, and the test list is built so that every item below is hit by at least one test.
+The cover points are SVA ``cover property`` statements in ``dv/checkers/ant_cover_checker.sv``, which is bound to ``ant_top`` and sees its ports and the interfaces between the units. Verilator counts them under ``--coverage-user`` in the ``make coverage`` build. ``make coverage`` fails when a point is never hit in the whole list and ``dv/coverage_waivers.txt`` gives no reason for it in its ``[cover]`` section.
 
-- Every fault kind of the table, on every exposure.
-- A frame dropped whole (EV_FRAME_DROP), a frame timeout, a rejected frame start.
-- Frames with and without a reference, and a restart forced by each of W, H, pitch, base, F, RESTART, a read error and a watchdog.
-- 16 read bursts outstanding, an R beat with SLVERR and with DECERR, a B with SLVERR.
-- Output stalls while the pool is deepest (maximum stagger with late lines).
-- Reset with reads and writes outstanding, and an access in the first cycle after reset.
-- Defects in same-color pairs in all three directions, across tile edges, at all four frame edges and next to concealed lines, static map entries at beat boundaries and more than four in one beat, and a map write refused while a shadow bank has DPCS_EN.
-- Full-width lines at full occupancy with 16 reads in flight.
-- With ME_EN = 1, vectors of exactly 16 and 14 in both directions on both axes, objects crossing tile and frame edges, a flat noisy scene, and a restarted frame followed by frames with motion.
+Stimulus is classified by value where the ports carry no label:
+
+- A defect is an aligned pixel of 0 or 4095 that differs by at least 512 from its same-colour neighbour two columns to the left (two lines up in columns 0 and 1). A hot pair is two same-colour pixels of 4095 whose outer same-colour neighbour on the side seen first is at least 128 below.
+- A sensor line is short or long against W/4 of the bank captured last, and a reference read is placed on a line by the base and pitch of that bank.
+- A tile row is 16 lines, and its middle lines are lines 1 to 14 of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 50 18
+
+   * - Cover point
+     - Shows
+     - Seen at
+   * - ``c_crc_short_saturated_long``
+     - A merge input beat with three exposures, exposure 2 untrusted (a flagged or missing line) and an exposure-0 pixel at or above SAT0
+     - ``dpc_out_*``
+   * - ``c_ratio_rewritten_mid_frame``
+     - RATIO1 or RATIO2 written while ingress has a frame open
+     - APB, ``ing_busy``
+   * - ``c_first_frame_after_reset``
+     - Output frame 0 after reset starts with the restart bit
+     - ``m_axis``
+   * - ``c_first_frame_after_scene_cut``
+     - The output frame of a capture that took COMMAND.RESTART, other than frame 0, starts with the restart bit
+     - ``m_axis``, capture
+   * - ``c_pair_across_tile_column``, ``c_pair_across_tile_row``, ``c_pair_diagonal``
+     - A hot same-colour pair across a tile column edge, across a tile row edge, and diagonally
+     - ``ing_tri_*``
+   * - ``c_defect_first_line``, ``c_defect_last_line``, ``c_defect_first_column``, ``c_defect_last_column``
+     - A defect on each frame edge (columns 0 and 1, W-2 and W-1)
+     - ``ing_tri_*``
+   * - ``c_defect_beside_concealed_line``
+     - A defect two lines from a concealed line of the same exposure
+     - ``ing_tri_*``
+   * - ``c_slverr_mid_tile_row``
+     - An R beat with SLVERR on a middle line of a tile row
+     - AXI R, AR
+   * - ``c_slverr_mid_tile_row_motion``
+     - The same with ME_EN set in the bank captured last
+     - AXI R, AR
+   * - ``c_flag_e0`` to ``c_flag_e2``
+     - A flagged beat (``tuser[3]``) on each exposure
+     - ``s_axis``
+   * - ``c_short_line_e0`` to ``c_short_line_e2``, ``c_long_line_e0`` to ``c_long_line_e2``
+     - A short line and a long line on each exposure
+     - ``s_axis``
+   * - ``c_line_without_tlast_e0`` to ``c_line_without_tlast_e2``
+     - A line of each exposure ended by the next line instead of ``tlast``
+     - ``s_axis``
+   * - ``c_concealed_line_e0`` to ``c_concealed_line_e2``
+     - An untrusted or missing line of each exposure leaving ingress
+     - ``ing_tri_*``
+   * - ``c_exposure_index_3``
+     - A beat of exposure index 3
+     - ``s_axis``
+   * - ``c_frame_drop``, ``c_sof_reject``, ``c_line_pad``, ``c_line_trunc``, ``c_line_missing``, ``c_frame_timeout``
+     - The ingress events of the same names
+     - events
+   * - ``c_read_error``, ``c_write_error``, ``c_read_watchdog``, ``c_write_watchdog``
+     - The reference engine's error and watchdog events
+     - events
+   * - ``c_dpc_static``, ``c_dpc_dynamic``
+     - A static and a dynamic correction
+     - events
+   * - ``c_frame_with_reference``, ``c_frame_restarted``
+     - Output frames with the restart bit clear and set
+     - ``m_axis``
+   * - ``c_capture_width_change``, ``c_capture_height_change``, ``c_capture_pitch_change``, ``c_capture_base_change``, ``c_capture_frac_change``, ``c_capture_restart_command``
+     - A capture after the first whose configuration changes W, H, the pitch, a base or F against the bank captured before, or carries RESTART
+     - capture
+   * - ``c_reads_16_outstanding``, ``c_full_width_16_reads``
+     - 16 read bursts outstanding, and the same at W = 3840
+     - AXI AR, R
+   * - ``c_read_slverr``, ``c_read_decerr``, ``c_write_slverr``
+     - An R beat with SLVERR and with DECERR, a B with SLVERR
+     - AXI R, B
+   * - ``c_long_output_stall_busy``
+     - The output held for 100 cycles while ingress has a frame open
+     - ``m_axis``, ``ing_busy``
+   * - ``c_reset_with_traffic``
+     - ``rst_n`` falls with reads and writes outstanding
+     - AXI
+   * - ``c_access_first_cycle_after_reset``
+     - An APB access ends in the first cycle with ``pready`` high
+     - APB
+   * - ``c_map_write_refused``
+     - A defect map write refused while a shadow bank has DPCS_EN
+     - APB
+   * - ``c_map_beat_boundary``, ``c_map_five_in_beat``
+     - Consecutive map entries on both sides of a beat boundary, and five entries in one beat
+     - ``csr_map_*``
+   * - ``c_vector_x_plus_16`` to ``c_vector_y_minus_14``
+     - Vectors of exactly +16, -16, +14 and -14 on each axis
+     - ``me_out_*``
+   * - ``c_motion_after_restart``
+     - A non-zero vector in a frame with a reference after a restarted frame other than frame 0
+     - ``me_out_*``
+
+Three items of the plan have no cover point, because the ports and unit interfaces do not show them: the pool at its deepest (``c_long_output_stall_busy`` stands in for it), objects crossing tile and frame edges, and a flat noisy scene with ME_EN set. The motion tests check these by their scenes.
 
 Running
 -------
