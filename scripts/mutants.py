@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
 import os
 import random
 import re
@@ -84,7 +85,10 @@ def save(rows):
 
 def draw(args):
     rows = load()
-    files = sorted(os.path.join(args.dir, name) for name in os.listdir(args.dir) if name.endswith(".v"))
+    names = [name for name in os.listdir(args.dir) if name.endswith(".v")]
+    if args.files:
+        names = [name for name in names if any(fnmatch.fnmatch(name, pattern) for pattern in args.files)]
+    files = sorted(os.path.join(args.dir, name) for name in names)
     pool = []
     for path in files:
         for number, text in candidate_lines(path):
@@ -267,6 +271,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--unit", required=True)
     p_draw.add_argument("--dir", required=True)
+    p_draw.add_argument("--files", nargs="+", default=[], help="file name patterns within --dir")
     p_draw.add_argument("--count", type=int, required=True)
     p_draw.add_argument("--control", type=int, required=True)
     p_draw.add_argument("--build", default="sim")
