@@ -271,9 +271,15 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_we && mc_rd_en && fill_slot == mc_rd_slot));
 
   // RESET
+  // Random initial state gives the reset no falling edge at power-on, so the flops are cleared
+  // only at the first clock edge and the check starts at the second.
+  logic [1:0] powered_q = 2'b00;
+
+  always_ff @(posedge clk) powered_q <= {powered_q[0], 1'b1};
+
   ap_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready
+    powered_q[1] && !rst_n |-> !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready
       || ref_wr_ready || ref_mc_req_ready || ref_rf_req_ready || ref_dec_valid || ref_mc_rsp_valid
       || ref_rf_rsp_valid || ref_fill_valid));
 
