@@ -128,7 +128,8 @@ module ant_mrg_setup (
   wire [47:0] mrg_mr_all;
   wire [2:0] mrg_r2z_all;
   wire [47:0] mrg_ms_all;
-  // The shortest exposure needs no flat level, so its ratio terms stay unused.
+  // The shortest exposure needs no flat level and R_0 is never zero, so some ratio terms stay
+  // unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [47:0] mrg_mrr_all;
   wire [2:0] mrg_rz_all;
@@ -286,7 +287,11 @@ module ant_mrg_setup (
   reg  [11:0] mrg_q1_q;
   wire [31:0] mrg_qs0 = mrg_qp0_q >> (5'd16 + {1'b0, mrg_kr_all[3:0]});
   wire [31:0] mrg_qs1 = mrg_qp1_q >> (5'd16 + {1'b0, mrg_kr_all[7:4]});
+  // R_0 is fixed at 1.0, so the shift of exposure 0 is 24 and its level stays below 275. It is
+  // never clipped and only its low bits are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] mrg_ql0 = mrg_qs0 + {4'd0, mrg_qs0[31:4]} + 32'd4;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] mrg_ql1 = mrg_qs1 + {4'd0, mrg_qs1[31:4]} + 32'd4;
 
   always @(posedge clk) begin
@@ -297,8 +302,6 @@ module ant_mrg_setup (
   always @(posedge clk) begin
     if (mrg_n_q < 2'd2) begin
       mrg_q0_q <= 12'd0;
-    end else if (mrg_rz_all[0] || (mrg_ql0 > 32'd4095)) begin
-      mrg_q0_q <= 12'd4095;
     end else begin
       mrg_q0_q <= mrg_ql0[11:0];
     end
