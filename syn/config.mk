@@ -33,4 +33,5 @@ export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+export CORE_UTILIZATION      ?= 40
 export MACRO_PLACE_HALO       = 2 2
