@@ -5,7 +5,7 @@ proc worst_slack { corner delay args } {
   if { [llength $path_ends] == 0 } {
     return none
   }
-  return [format "%.1f" [sta::time_sta_ui [get_property [lindex $path_ends 0] slack]]]
+  return [format "%.1f" [get_property [lindex $path_ends 0] slack]]
 }
 
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
@@ -14,8 +14,7 @@ set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 # Recovery and removal checks stay on, so the reset tree built by placement is timed with the data.
 set async_pins [all_registers -async_pins]
 puts $report "async pins [llength $async_pins]"
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   puts $report "corner $name setup [worst_slack $name max]"
   puts $report "corner $name hold [worst_slack $name min]"
   if { [llength $async_pins] > 0 } {
