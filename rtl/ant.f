@@ -1,6 +1,8 @@
 +incdir+rtl/include
 rtl/common/ant_reset_sync.v
+rtl/common/ant_ram_sp_tile.v
 rtl/common/ant_ram_sp.v
+rtl/common/ant_ram_1r1w_tile.v
 rtl/common/ant_ram_1r1w.v
 rtl/common/ant_fifo.v
 rtl/ing/ant_ing_port.v

@@ -13,11 +13,70 @@ module ant_ram_1r1w #(
     output wire [ WIDTH-1:0] ram_rdata
 );
 
-  localparam integer MacroDepth = 128;
-  localparam integer MacroWidth = 64;
-  localparam integer MacroAddrW = 7;
-  localparam integer Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
-  localparam integer Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+  // PLATFORM MACROS
+  // Depth, width and area in square micrometres of each fakeregfile macro of the PDK.
+  localparam integer MacroKinds = 3;
+
+  function integer macro_depth;
+    input integer kind;
+    begin
+      case (kind)
+        1: macro_depth = 64;
+        2: macro_depth = 32;
+        default: macro_depth = 128;
+      endcase
+    end
+  endfunction
+
+  function integer macro_width;
+    input integer kind;
+    begin
+      case (kind)
+        1: macro_width = 64;
+        2: macro_width = 46;
+        default: macro_width = 64;
+      endcase
+    end
+  endfunction
+
+  function integer macro_area;
+    input integer kind;
+    begin
+      case (kind)
+        1: macro_area = 234;
+        2: macro_area = 102;
+        default: macro_area = 281;
+      endcase
+    end
+  endfunction
+
+  // The macro that places the fewest bits for the array wins, and the smaller area breaks a tie.
+  function integer macro_pick;
+    input integer depth;
+    input integer width;
+    integer kind;
+    integer tiles;
+    integer bits;
+    integer area;
+    integer best_bits;
+    integer best_area;
+    begin
+      macro_pick = 0;
+      best_bits  = 0;
+      best_area  = 0;
+      for (kind = 0; kind < MacroKinds; kind = kind + 1) begin
+        tiles = ((depth + macro_depth(kind) - 1) / macro_depth(kind)) *
+            ((width + macro_width(kind) - 1) / macro_width(kind));
+        bits = tiles * macro_depth(kind) * macro_width(kind);
+        area = tiles * macro_area(kind);
+        if (kind == 0 || bits < best_bits || (bits == best_bits && area < best_area)) begin
+          macro_pick = kind;
+          best_bits  = bits;
+          best_area  = area;
+        end
+      end
+    end
+  endfunction
 
 `ifdef ANT_SYNTH_MACROS
   localparam integer UseMacro = (DEPTH * WIDTH > 4096) ? 1 : 0;
@@ -28,9 +87,16 @@ module ant_ram_1r1w #(
   generate
     if (UseMacro != 0) begin : g_macro
       // MACRO TILES
-      // Arrays over 4,096 bits go to fakeregfile_128x64 tiles, in width first and then in depth.
-      // The platform gives the macro timing only. Its simulation model must keep the read
-      // data over cycles without a read, as the behavioural array does.
+      // Arrays over 4,096 bits are tiled into the chosen register file, in width first and then
+      // in depth. Tiles keep their read data over cycles without a read, as the behavioural array
+      // does, and the row select below relies on it.
+      localparam integer MacroKind = macro_pick(DEPTH, WIDTH);
+      localparam integer MacroDepth = macro_depth(MacroKind);
+      localparam integer MacroWidth = macro_width(MacroKind);
+      localparam integer MacroAddrW = $clog2(MacroDepth);
+      localparam integer Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+      localparam integer Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+
       wire    [ADDR_W+MacroAddrW-1:0] waddr_wide;
       wire    [ADDR_W+MacroAddrW-1:0] raddr_wide;
       reg     [  Cols*MacroWidth-1:0] wdata_wide;
@@ -64,15 +130,18 @@ module ant_ram_1r1w #(
         end
 
         for (col = 0; col < Cols; col = col + 1) begin : g_col
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (waddr_wide[MacroAddrW-1:0]),
-              .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
-              .rclk     (clk),
-              .ren_in   (row_re),
-              .raddr_in (raddr_wide[MacroAddrW-1:0]),
-              .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth])
+          ant_ram_1r1w_tile #(
+              .MACRO_DEPTH (MacroDepth),
+              .MACRO_WIDTH (MacroWidth),
+              .MACRO_ADDR_W(MacroAddrW)
+          ) u_tile (
+              .clk       (clk),
+              .tile_we   (row_we),
+              .tile_waddr(waddr_wide[MacroAddrW-1:0]),
+              .tile_wdata(wdata_wide[col*MacroWidth+:MacroWidth]),
+              .tile_re   (row_re),
+              .tile_raddr(raddr_wide[MacroAddrW-1:0]),
+              .tile_rdata(row_rdata[row][col*MacroWidth+:MacroWidth])
           );
         end
       end
