@@ -21,7 +21,10 @@ export SYNTH_KEEP_MODULES     = $(foreach u,$(ANT_UNITS),ant_$(u)$$ant_top.u_$(u
 export ADDER_MAP_FILE         =
 
 # MACROS
-ANT_MACROS                    = fakeram7_256x256 fakeregfile_128x64
+# Every macro the RAM wrappers can pick, so that a smaller array size needs no change here.
+ANT_MACROS                    = $(addprefix fakeram7_,256x256 256x32 256x34 128x64 64x256 64x21 \
+                                  64x25 64x28 2048x39) \
+                                $(addprefix fakeregfile_,128x64 64x64 32x46)
 export ADDITIONAL_LEFS        = $(foreach m,$(ANT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS        = $(foreach m,$(ANT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY        = fake.*
