@@ -22,6 +22,43 @@ dict for {cell_name count} $macro_count {
   puts "  $cell_name $count"
 }
 
+# SIZE PER UNIT
+proc macro_bits { cells } {
+  set bits 0
+  foreach cell $cells {
+    if { [regexp {_(\d+)x(\d+)$} [get_property $cell ref_name] match depth width] } {
+      incr bits [expr {$depth * $width}]
+    }
+  }
+  return $bits
+}
+
+proc report_size { name cells } {
+  set leaf_count 0
+  set macro_cells {}
+  foreach cell $cells {
+    if { ![get_property $cell is_hierarchical] } {
+      incr leaf_count
+    }
+    if { [get_property $cell is_memory] } {
+      lappend macro_cells $cell
+    }
+  }
+  puts [format "%-7s cells %7d, macros %4d, macro bits %9d" $name $leaf_count \
+    [llength $macro_cells] [macro_bits $macro_cells]]
+}
+
+set units_found 0
+foreach unit {ing dpc mrg me tnr ref csr} {
+  if { [get_cells -quiet u_$unit] != "" } {
+    report_size $unit [get_cells u_$unit/*]
+    incr units_found
+  }
+}
+if { $units_found == 0 } {
+  report_size $::env(STA_DESIGN) $leaf_cells
+}
+
 # SLACK PER UNIT
 proc instance_of { pin_name } {
   return [string range $pin_name 0 [expr {[string last / $pin_name] - 1}]]

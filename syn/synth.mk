@@ -27,6 +27,12 @@ synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 synth-unit-%:
 	$(call synth_run,ant_$*,unit_$*,SYNTH_KEEP_MODULES= $(SYNTH_FLAGS_$*))
 
+# A unit with its sub-modules kept, for cells per sub-module. Keeping them stops optimization
+# across their ports, so the unit's total differs a little from synth-unit.
+synth-tree-%:
+	$(call synth_run,ant_$*,tree_$*,SYNTH_KEEP_MODULES= SYNTH_HIERARCHICAL=1 \
+	  SYNTH_MINIMUM_KEEP_SIZE=0 $(SYNTH_FLAGS_$*))
+
 # MEMORY TABLE
 # Bits of the arrays that go to macros, from the RTL, against the macro bits of the netlists.
 # The full netlist is preferred, and a unit netlist stands in for a unit it does not hold.
