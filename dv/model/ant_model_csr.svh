@@ -158,8 +158,9 @@ class ant_model_csr;
   endfunction
 
   static function bit is_frame_reg(bit [11:0] addr);
-    return addr >= ANT_REG_CTRL && addr <= ANT_REG_DPC_CTRL &&
-        addr[11:2] != ANT_REG_COMMAND[11:2] && field_mask(addr) != 0;
+    bit [11:0] word = addr & 12'hFFC;
+    return word >= ANT_REG_CTRL && word <= ANT_REG_DPC_CTRL && word != ANT_REG_COMMAND &&
+        field_mask(word) != 0;
   endfunction
 
   static function ant_cfg decode_reset();
