@@ -479,7 +479,7 @@ Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spa
 
 Not done yet:
 
-- ``make coverage`` measures line and branch coverage of the RTL over every test and seed of the list. The cover points above are reached by construction and visible in the logs, but not measured, because the checkers hold no cover properties yet.
+- ``c_slverr_mid_tile_row_motion`` is not hit, so ``make coverage`` fails (see Coverage).
 - A read error with ME_EN = 1 is planned and not yet in the list. It waits for a fix of the read-error path in ``ant_ref``.
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
@@ -490,7 +490,50 @@ Not done yet:
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with line and user coverage, runs every test and seed of the list and merges the data. Only files under ``rtl/`` count. A line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. Exclusions need a line in ``dv/coverage_waivers.txt`` with a reason, and there are none. On the 62 runs we measured 95.2% of lines and 99.0% of branches. ``ant_csr`` is lowest at 78.1% of lines, mostly its reset-value function, which the simulator evaluates at build time, and the STATUS and CNT_CLEAR registers, which no test reads or writes. The checkers hold no cover properties yet, so the cover points of this plan are not measured.
+``make coverage`` builds the top-level testbench with line and user coverage, runs every test and seed of the list and merges the data. Only files under ``rtl/`` count toward lines and branches. A line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. The target fails when any of ``ing``, ``dpc``, ``mrg``, ``me``, ``tnr``, ``ref`` and ``csr`` is below 90% of its own lines or branches, when a cover point is never hit and the ``[cover]`` section of ``dv/coverage_waivers.txt`` gives no reason for it, and when that file lacks its ``[lines]`` or ``[cover]`` section or has a line the report cannot read. Line exclusions go in the ``[lines]`` section with a reason. There are none, and no cover point is waived.
+
+We ran the list once with ``COV_JOBS=3`` on the tree that merged the new denoiser, the zero-vector margin and the register changes (65 runs, 1,405 s of run time). ``reject_sof_late_e1`` was added after that run for two cover holes. Its data file was made by the same coverage build and merged with the others through the report steps of the target, because a second run of the whole list did not fit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/ing``
+     - 96.6% (85/88)
+     - 97.9% (139/142)
+   * - ``rtl/dpc``
+     - 100.0% (88/88)
+     - 100.0% (160/160)
+   * - ``rtl/mrg``
+     - 100.0% (116/116)
+     - 98.8% (257/260)
+   * - ``rtl/me``
+     - 98.4% (179/182)
+     - 99.2% (240/242)
+   * - ``rtl/tnr``
+     - 100.0% (84/84)
+     - 98.9% (89/90)
+   * - ``rtl/ref``
+     - 100.0% (121/121)
+     - 98.0% (241/246)
+   * - ``rtl/csr``
+     - 100.0% (124/124)
+     - 100.0% (66/66)
+   * - ``rtl/common``
+     - 100.0% (27/27)
+     - 100.0% (118/118)
+   * - Total
+     - 99.3% (824/830)
+     - 98.9% (1310/1324)
+
+``ant_csr`` was at 78.1% of lines before. Its reset bundle is now built from the write map in constants, so no function is left that only the compiler evaluates, and ``csr_access`` and ``csr_map_limit`` reach STATUS, CNT_CLEAR, the error cases and a full defect map.
+
+69 of the 70 cover points were hit. ``c_slverr_mid_tile_row_motion`` was not, because no test of the list has a read error with ME_EN set. It is not waived, so ``make coverage`` fails on it until that test is in the list. ``reject_sof_late_e1`` hits ``c_sof_reject`` and ``c_line_without_tlast_e0``, which the 65 runs had missed.
+
+Seven runs failed in that run, and their coverage still counts: ``dpc_dynamic_clusters``, ``dpc_static_map`` and ``dpc_random`` (three seeds) mismatch the model, whose defect detection now ranks the distinct reflected neighbours while ``rtl/dpc`` has not changed since, and both seeds of ``csr_access`` fail on one read each (a frame-level write with ``paddr[1:0]`` not zero to DPC_CTRL, which the model drops).
 
 Mutants
 -------

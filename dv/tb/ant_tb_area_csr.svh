@@ -219,6 +219,26 @@ class test_csr_map_limit extends test_csr_base;
   endtask
 endclass
 
+// COVER HOLES
+// Exposure 1's frame start one period late at the largest stagger falls outside its window and
+// is rejected, so the whole exposure is concealed. Exposure 0 also drops the tlast of line 20,
+// which the next exposure's line then ends.
+class test_reject_sof_late_e1 extends test_repair;
+  function new(ant_env e);
+    super.new(e);
+    s1 = 16;
+    s2 = 16;
+    faults.push_back(ant_fault::make(FAULT_LATE, 1, 0));
+    faults.push_back(ant_fault::make(FAULT_NO_TLAST, 0, 20, 9));
+  endfunction
+
+  virtual task body();
+    super.body();
+    env.drain();
+    expect_nonzero(ANT_EV_SOF_REJECT);
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_csr(string name, ant_env env);
   case (name)
@@ -228,6 +248,10 @@ function automatic ant_test make_test_csr(string name, ant_env env);
     end
     "csr_map_limit": begin
       test_csr_map_limit t = new(env);
+      return t;
+    end
+    "reject_sof_late_e1": begin
+      test_reject_sof_late_e1 t = new(env);
       return t;
     end
     default: return null;
