@@ -279,6 +279,24 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - throughput_4k
      - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
      - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
+   * - fault_slverr_me_row
+     - ME_EN = 1, 128 x 96, a texture moving by up to 16 pixels a frame. SLVERR on words 3 and 4 of line 56 of buffer A, the middle of the window of tile row 3, so frame 1's fill stops there and tile rows 2 to 5 take the spatial path. The window is removed once frame 2 has started. Six frames
+     - RD_ERR counted once, refine requests in frame 1, no AR offered after the error beat before frame 3 starts, frame 2 restarted and frames 1, 3, 4 and 5 with a reference
+   * - fault_decerr_me_row
+     - As above with DECERR on line 40 of buffer B (tile row 2), which frame 2 reads, so tile rows 1 to 5 go spatial. Seven frames
+     - As above, with frame 3 restarted
+   * - fault_recovery
+     - ME_EN and GHOST_EN on, DPCD_EN off so that the edge rule of the defect detector stays out of these checks, a texture moving by up to 8 pixels a frame, W = 128 on odd seeds and 64 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated, lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (after the frame's last W beat, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model
+     - For each fault the counter of its event moves (RD_ERR by exactly one), and the first frame accepted after the fault frame closes whole, matches the model and restarts. It keeps its reference after a lost exposure-0 frame start, and either is accepted after an extra line or a line of index 3
+   * - dpc_edge_pairs
+     - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
+     - The model's correction changes every defect pixel of every frame, EV_DPC_DYNAMIC above zero, EV_DPC_STATIC zero
+   * - me_full_width
+     - W = 3840, H = 64, three frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
+     - Every frame matches, two with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
+   * - me_full_frame
+     - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
+     - As ``me_full_width``
 
 Cover points
 ------------
@@ -388,7 +406,7 @@ Three items of the plan have no cover point, because the ports and unit interfac
 Running
 -------
 
-``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
+``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` and then of each ``dv/tests/area_*.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
 
 The build takes about two minutes. The suite took 3 minutes 4 seconds on two cores (55 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests. ``ANT_F`` and ``RTL_INC`` point the build at another copy of the RTL and its include files.
 
@@ -397,6 +415,11 @@ One test is run by hand with::
   build/sim/obj/Vant_tb_top +TEST=repair_late +SEED=1 +verilator+rand+reset+2
 
 ``+TRACE_AXI`` prints every AXI handshake, ``+TRACE_EVENTS`` every change of the model's event counts, and ``+PROGRESS_LIMIT=n`` changes the watchdog.
+
+Full frame
+~~~~~~~~~~
+
+``make full-frame`` runs ``me_full_frame`` once, outside the list, on seed ``FULL_FRAME_SEED`` (1 unless given). The three frames take about 28 million cycles. The binary is first copied to ``build/sim/full_frame``, so a rebuild during the run does not replace it, and the log there ends with the exit status and the wall time. The test prints a progress line every million cycles. The target fails unless the test passes.
 
 Denoising figures
 ~~~~~~~~~~~~~~~~~
@@ -479,8 +502,7 @@ Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spa
 
 Not done yet:
 
-- ``c_slverr_mid_tile_row_motion`` is not hit, so ``make coverage`` fails (see Coverage).
-- A read error with ME_EN = 1 is planned and not yet in the list. It waits for a fix of the read-error path in ``ant_ref``.
+- ``c_slverr_mid_tile_row_motion`` was not hit in the coverage run, which predates ``fault_slverr_me_row`` (see Coverage).
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
 - The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
@@ -531,7 +553,7 @@ We ran the list once with ``COV_JOBS=3`` on the tree that merged the new denoise
 
 ``ant_csr`` was at 78.1% of lines before. Its reset bundle is now built from the write map in constants, so no function is left that only the compiler evaluates, and ``csr_access`` and ``csr_map_limit`` reach STATUS, CNT_CLEAR, the error cases and a full defect map.
 
-69 of the 70 cover points were hit. ``c_slverr_mid_tile_row_motion`` was not, because no test of the list has a read error with ME_EN set. It is not waived, so ``make coverage`` fails on it until that test is in the list. ``reject_sof_late_e1`` hits ``c_sof_reject`` and ``c_line_without_tlast_e0``, which the 65 runs had missed.
+69 of the 70 cover points were hit. ``c_slverr_mid_tile_row_motion`` was not, because the list of that run had no read error with ME_EN set. ``fault_slverr_me_row`` aims at it and joined the list after the run, so it has not been measured under coverage. The point is not waived, and ``make coverage`` fails on it until a run shows it hit. ``reject_sof_late_e1`` hits ``c_sof_reject`` and ``c_line_without_tlast_e0``, which the 65 runs had missed.
 
 Seven runs failed in that run, and their coverage still counts: ``dpc_dynamic_clusters``, ``dpc_static_map`` and ``dpc_random`` (three seeds) mismatch the model, whose defect detection now ranks the distinct reflected neighbours while ``rtl/dpc`` has not changed since, and both seeds of ``csr_access`` fail on one read each (a frame-level write with ``paddr[1:0]`` not zero to DPC_CTRL, which the model drops).
 
