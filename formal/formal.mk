@@ -2,7 +2,7 @@
 
 FORMAL_BUILD ?= build/formal
 FORMAL_JOBS ?= 2
-FORMAL_TASK_LIMIT ?= 420
+FORMAL_TASK_LIMIT ?= 2400
 
 # name, sby file, sby task
 FORMAL_TASKS := \
@@ -13,7 +13,13 @@ FORMAL_TASKS := \
 	ing_tout:formal/ing/ant_ing.sby:tout \
 	ing_cover:formal/ing/ant_ing.sby:cover \
 	ref_count:formal/ref/ant_ref_fill.sby:count \
-	ref_giveup:formal/ref/ant_ref_fill.sby:giveup
+	ref_giveup:formal/ref/ant_ref_fill.sby:giveup \
+	ref_stop:formal/ref/ant_ref_fill.sby:stop \
+	ref_cover:formal/ref/ant_ref_fill.sby:cover \
+	ref_valid:formal/ref/ant_ref_valid.sby:valid \
+	ref_valid_cover:formal/ref/ant_ref_valid.sby:valid_cover \
+	tnr_cap:formal/tnr/ant_tnr_cap.sby:cap \
+	tnr_cap_cover:formal/tnr/ant_tnr_cap.sby:cap_cover
 
 .PHONY: formal
 

@@ -1,4 +1,4 @@
-// Fill path of ant_ref for proofs: outstanding-read bound, ledger count and give-up ordering.
+// Fill path of ant_ref for proofs: read bound, ledger count, give-up ordering and stop beat.
 module ant_ref_fill_formal (
     input logic         clk,
     input logic         rst_n,
@@ -25,6 +25,7 @@ module ant_ref_fill_formal (
   logic [ 11:0] fill_line;
   logic [  7:0] fill_word;
   logic [255:0] fill_data;
+  logic         fill_stop;
   logic         fill_use_q;
   logic         fill_failed_q;
   logic [  7:0] fill_fail_row_q;
@@ -65,6 +66,7 @@ module ant_ref_fill_formal (
       .fill_line      (fill_line),
       .fill_word      (fill_word),
       .fill_data      (fill_data),
+      .fill_stop      (fill_stop),
       .fill_use_q     (fill_use_q),
       .fill_failed_q  (fill_failed_q),
       .fill_fail_row_q(fill_fail_row_q),
@@ -206,6 +208,51 @@ module ant_ref_fill_formal (
     end
   end
 
+  // STOP BEAT TRACKING
+  // A fill is live from a start with a reference until its last line is filled or it stops.
+  // Failure and stop both follow the failing cycle by one, so the event and the beat coincide.
+  logic [12:0] lines_q;
+  logic        live_q;
+  logic        stopped_q;
+  logic        stop_seen_q;
+  logic        giveup_seen_q;
+  wire         line_end = fill_we && fill_word == ctx_width[11:4] - 8'd1;
+  wire         fail_seen = !start_q && (fill_ev_err || (fill_ev_wdog && live_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_q   <= '0;
+      live_q    <= 1'b0;
+      stopped_q <= 1'b0;
+    end else if (fill_start) begin
+      lines_q   <= '0;
+      live_q    <= fill_use;
+      stopped_q <= 1'b0;
+    end else begin
+      lines_q <= lines_q + {12'd0, line_end};
+      if (fill_stop || (line_end && lines_q + 13'd1 == {1'b0, ctx_height})) live_q <= 1'b0;
+      if (fill_stop) stopped_q <= 1'b1;
+    end
+  end
+
+  // In ant_ref a fill starts only after the previous frame's writes, which needed every line of
+  // its fill unless that fill stopped, so no live read is left at a start.
+`ifdef REF_STOP
+  always_comb if (fill_start) assume (!live_q);
+`elsif REF_COVER
+  always_comb if (fill_start) assume (!live_q);
+`endif
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_seen_q   <= 1'b0;
+      giveup_seen_q <= 1'b0;
+    end else begin
+      stop_seen_q   <= stop_seen_q || fill_stop;
+      giveup_seen_q <= giveup_seen_q || giveup;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n && !init_q) begin
@@ -224,6 +271,25 @@ module ant_ref_fill_formal (
       if (fill_we) a_no_fill_in_giveup : assert (!giveup_d_q);
       if (new_ar) a_no_ar_after_error : assert (!failed);
       if (fill_we) a_no_fill_after_error : assert (!failed_d_q);
+`endif
+`ifdef REF_STOP
+      a_stop_cause : assert (!fill_stop || fail_seen);
+      a_stop_owed : assert (!fail_seen || fill_stop);
+      a_stop_once : assert (!fill_stop || !stopped_q);
+      if (fill_stop) begin
+        a_stop_beat : assert (!fill_we && fill_word == 8'hFF && fill_data == '0);
+        a_stop_line : assert (fill_line == lines_q[11:0]);
+      end
+      if (fill_we) a_word_range : assert (fill_word < ctx_width[11:4] && !stopped_q);
+`endif
+`ifdef REF_COVER
+      c_stop_err : cover (fill_stop && fill_ev_err && lines_q != '0);
+      c_stop_wdog : cover (fill_stop && fill_ev_wdog);
+      c_giveup_no_stop : cover (fill_ev_wdog && !live_q && !start_q);
+      c_ar_after_giveup : cover (new_ar && giveup_seen_q && !giveup);
+      c_fill_after_giveup : cover (fill_we && giveup_seen_q && !giveup);
+      c_fill_after_stop : cover (fill_we && stop_seen_q && !stopped_q);
+      c_ar_queued : cover (m_axi_arvalid && fill_rd_count == 5'd4);
 `endif
     end
   end
