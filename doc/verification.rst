@@ -279,26 +279,134 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - throughput_4k
      - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
      - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
+   * - fault_slverr_me_row
+     - ME_EN = 1, 128 x 96, a texture moving by up to 16 pixels a frame. SLVERR on words 3 and 4 of line 56 of buffer A, the middle of the window of tile row 3, so frame 1's fill stops there and tile rows 2 to 5 take the spatial path. The window is removed once frame 2 has started. Six frames
+     - RD_ERR counted once, refine requests in frame 1, no AR offered after the error beat before frame 3 starts, frame 2 restarted and frames 1, 3, 4 and 5 with a reference
+   * - fault_decerr_me_row
+     - As above with DECERR on line 40 of buffer B (tile row 2), which frame 2 reads, so tile rows 1 to 5 go spatial. Seven frames
+     - As above, with frame 3 restarted
+   * - fault_recovery
+     - ME_EN and GHOST_EN on, DPCD_EN off so that the edge rule of the defect detector stays out of these checks, a texture moving by up to 8 pixels a frame, W = 128 on odd seeds and 64 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated, lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (after the frame's last W beat, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model
+     - For each fault the counter of its event moves (RD_ERR by exactly one), and the first frame accepted after the fault frame closes whole, matches the model and restarts. It keeps its reference after a lost exposure-0 frame start, and either is accepted after an extra line or a line of index 3
+   * - dpc_edge_pairs
+     - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
+     - The model's correction changes every defect pixel of every frame, EV_DPC_DYNAMIC above zero, EV_DPC_STATIC zero
+   * - me_full_width
+     - W = 3840, H = 64, three frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
+     - Every frame matches, two with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
+   * - me_full_frame
+     - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
+     - As ``me_full_width``
 
 Cover points
 ------------
 
-The log of each run ends with what the run exercised, and the test list is built so that every item below is hit by at least one test.
+The cover points are SVA ``cover property`` statements in ``dv/checkers/ant_cover_checker.sv``, which is bound to ``ant_top`` and sees its ports and the interfaces between the units. Verilator counts them under ``--coverage-user`` in the ``make coverage`` build. ``make coverage`` fails when a point is never hit in the whole list and ``dv/coverage_waivers.txt`` gives no reason for it in its ``[cover]`` section.
 
-- Every fault kind of the table, on every exposure.
-- A frame dropped whole (EV_FRAME_DROP), a frame timeout, a rejected frame start.
-- Frames with and without a reference, and a restart forced by each of W, H, pitch, base, F, RESTART, a read error and a watchdog.
-- 16 read bursts outstanding, an R beat with SLVERR and with DECERR, a B with SLVERR.
-- Output stalls while the pool is deepest (maximum stagger with late lines).
-- Reset with reads and writes outstanding, and an access in the first cycle after reset.
-- Defects in same-color pairs in all three directions, across tile edges, at all four frame edges and next to concealed lines, static map entries at beat boundaries and more than four in one beat, and a map write refused while a shadow bank has DPCS_EN.
-- Full-width lines at full occupancy with 16 reads in flight.
-- With ME_EN = 1, vectors of exactly 16 and 14 in both directions on both axes, objects crossing tile and frame edges, a flat noisy scene, and a restarted frame followed by frames with motion.
+Stimulus is classified by value where the ports carry no label:
+
+- A defect is an aligned pixel of 0 or 4095 that differs by at least 512 from its same-colour neighbour two columns to the left (two lines up in columns 0 and 1). A hot pair is two same-colour pixels of 4095 whose outer same-colour neighbour on the side seen first is at least 128 below.
+- A sensor line is short or long against W/4 of the bank captured last, and a reference read is placed on a line by the base and pitch of that bank.
+- A tile row is 16 lines, and its middle lines are lines 1 to 14 of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 50 18
+
+   * - Cover point
+     - Shows
+     - Seen at
+   * - ``c_crc_short_saturated_long``
+     - A merge input beat with three exposures, exposure 2 untrusted (a flagged or missing line) and an exposure-0 pixel at or above SAT0
+     - ``dpc_out_*``
+   * - ``c_ratio_rewritten_mid_frame``
+     - RATIO1 or RATIO2 written while ingress has a frame open
+     - APB, ``ing_busy``
+   * - ``c_first_frame_after_reset``
+     - Output frame 0 after reset starts with the restart bit
+     - ``m_axis``
+   * - ``c_first_frame_after_scene_cut``
+     - The output frame of a capture that took COMMAND.RESTART, other than frame 0, starts with the restart bit
+     - ``m_axis``, capture
+   * - ``c_pair_across_tile_column``, ``c_pair_across_tile_row``, ``c_pair_diagonal``
+     - A hot same-colour pair across a tile column edge, across a tile row edge, and diagonally
+     - ``ing_tri_*``
+   * - ``c_defect_first_line``, ``c_defect_last_line``, ``c_defect_first_column``, ``c_defect_last_column``
+     - A defect on each frame edge (columns 0 and 1, W-2 and W-1)
+     - ``ing_tri_*``
+   * - ``c_defect_beside_concealed_line``
+     - A defect two lines from a concealed line of the same exposure
+     - ``ing_tri_*``
+   * - ``c_slverr_mid_tile_row``
+     - An R beat with SLVERR on a middle line of a tile row
+     - AXI R, AR
+   * - ``c_slverr_mid_tile_row_motion``
+     - The same with ME_EN set in the bank captured last
+     - AXI R, AR
+   * - ``c_flag_e0`` to ``c_flag_e2``
+     - A flagged beat (``tuser[3]``) on each exposure
+     - ``s_axis``
+   * - ``c_short_line_e0`` to ``c_short_line_e2``, ``c_long_line_e0`` to ``c_long_line_e2``
+     - A short line and a long line on each exposure
+     - ``s_axis``
+   * - ``c_line_without_tlast_e0`` to ``c_line_without_tlast_e2``
+     - A line of each exposure ended by the next line instead of ``tlast``
+     - ``s_axis``
+   * - ``c_concealed_line_e0`` to ``c_concealed_line_e2``
+     - An untrusted or missing line of each exposure leaving ingress
+     - ``ing_tri_*``
+   * - ``c_exposure_index_3``
+     - A beat of exposure index 3
+     - ``s_axis``
+   * - ``c_frame_drop``, ``c_sof_reject``, ``c_line_pad``, ``c_line_trunc``, ``c_line_missing``, ``c_frame_timeout``
+     - The ingress events of the same names
+     - events
+   * - ``c_read_error``, ``c_write_error``, ``c_read_watchdog``, ``c_write_watchdog``
+     - The reference engine's error and watchdog events
+     - events
+   * - ``c_dpc_static``, ``c_dpc_dynamic``
+     - A static and a dynamic correction
+     - events
+   * - ``c_frame_with_reference``, ``c_frame_restarted``
+     - Output frames with the restart bit clear and set
+     - ``m_axis``
+   * - ``c_capture_width_change``, ``c_capture_height_change``, ``c_capture_pitch_change``, ``c_capture_base_change``, ``c_capture_frac_change``, ``c_capture_restart_command``
+     - A capture after the first whose configuration changes W, H, the pitch, a base or F against the bank captured before, or carries RESTART
+     - capture
+   * - ``c_reads_16_outstanding``, ``c_full_width_16_reads``
+     - 16 read bursts outstanding, and the same at W = 3840
+     - AXI AR, R
+   * - ``c_read_slverr``, ``c_read_decerr``, ``c_write_slverr``
+     - An R beat with SLVERR and with DECERR, a B with SLVERR
+     - AXI R, B
+   * - ``c_long_output_stall_busy``
+     - The output held for 100 cycles while ingress has a frame open
+     - ``m_axis``, ``ing_busy``
+   * - ``c_reset_with_traffic``
+     - ``rst_n`` falls with reads and writes outstanding
+     - AXI
+   * - ``c_access_first_cycle_after_reset``
+     - An APB access ends in the first cycle with ``pready`` high
+     - APB
+   * - ``c_map_write_refused``
+     - A defect map write refused while a shadow bank has DPCS_EN
+     - APB
+   * - ``c_map_beat_boundary``, ``c_map_five_in_beat``
+     - Consecutive map entries on both sides of a beat boundary, and five entries in one beat
+     - ``csr_map_*``
+   * - ``c_vector_x_plus_16`` to ``c_vector_y_minus_14``
+     - Vectors of exactly +16, -16, +14 and -14 on each axis
+     - ``me_out_*``
+   * - ``c_motion_after_restart``
+     - A non-zero vector in a frame with a reference after a restarted frame other than frame 0
+     - ``me_out_*``
+
+Three items of the plan have no cover point, because the ports and unit interfaces do not show them: the pool at its deepest (``c_long_output_stall_busy`` stands in for it), objects crossing tile and frame edges, and a flat noisy scene with ME_EN set. The motion tests check these by their scenes.
 
 Running
 -------
 
-``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
+``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` and then of each ``dv/tests/area_*.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
 
 The build takes about two minutes. The suite took 3 minutes 4 seconds on two cores (55 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests. ``ANT_F`` and ``RTL_INC`` point the build at another copy of the RTL and its include files.
 
@@ -307,6 +415,11 @@ One test is run by hand with::
   build/sim/obj/Vant_tb_top +TEST=repair_late +SEED=1 +verilator+rand+reset+2
 
 ``+TRACE_AXI`` prints every AXI handshake, ``+TRACE_EVENTS`` every change of the model's event counts, and ``+PROGRESS_LIMIT=n`` changes the watchdog.
+
+Full frame
+~~~~~~~~~~
+
+``make full-frame`` runs ``me_full_frame`` once, outside the list, on seed ``FULL_FRAME_SEED`` (1 unless given). The three frames take about 28 million cycles. The binary is first copied to ``build/sim/full_frame``, so a rebuild during the run does not replace it, and the log there ends with the exit status and the wall time. The test prints a progress line every million cycles. The target fails unless the test passes.
 
 Denoising figures
 ~~~~~~~~~~~~~~~~~
@@ -390,7 +503,6 @@ Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spa
 Not done yet:
 
 - ``make coverage`` measures line and branch coverage of the RTL over every test and seed of the list. The cover points above are reached by construction and visible in the logs, but not measured, because the checkers hold no cover properties yet.
-- A read error with ME_EN = 1 is planned and not yet in the list. It waits for a fix of the read-error path in ``ant_ref``.
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
 - The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
