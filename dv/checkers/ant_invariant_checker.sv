@@ -29,20 +29,22 @@ module ant_invariant_checker (
     input logic          me_out_par,
     input logic          tnr_win_fire,
     input logic          tnr_cur_par,
-    input logic [   6:0] tnr_valid_s,
-    input logic [  31:0] tnr_alpha_s7
+    input logic [   7:0] tnr_valid_s,
+    input logic [  31:0] tnr_alpha_s8
 );
 
   // BUFFERS NOT YET REWRITTEN
   // A read error or watchdog taints both buffers, and a write error, write watchdog or deadline
-  // taints the buffer being written. A buffer is rewritten by a frame that takes its SOF after
-  // the taint, has all its write bursts accepted (one per 16 words of a line) and ends with no
-  // event of either kind.
+  // taints the buffer being written. Write events count only from a frame's SOF to its end, because
+  // the B of a burst accepted after a write give-up can still raise EV_WR_ERR once its frame has
+  // ended. A buffer is rewritten by a frame that takes its SOF after the taint, has all its write
+  // bursts accepted (one per 16 words of a line) and ends with no event of either kind.
   wire       ev_rd = fill_ev_err || fill_ev_wdog;
   wire       ev_wr = wr_ev_err || wr_ev_wdog || wr_ev_deadline;
   wire       wr_par = ctx_par_q;
   wire       rd_buf = !ctx_par_q;
-  wire [1:0] ev_hit = {2{ev_rd}} | ({1'b0, ev_wr} << wr_par);
+  logic      fr_active_q;
+  wire [1:0] ev_hit = {2{ev_rd}} | ({1'b0, ev_wr && fr_active_q} << wr_par);
   wire       sof_take = tnr_wr_valid && ref_wr_ready && tnr_wr_sof;
   wire       aw_hs = m_axi_awvalid && m_axi_awready;
   logic [1:0] taint_q;
@@ -56,6 +58,7 @@ module ant_invariant_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taint_q     <= 2'b00;
+      fr_active_q <= 1'b0;
       fr_clean_q  <= 1'b0;
       fr_bursts_q <= '0;
     end else begin
@@ -63,6 +66,8 @@ module ant_invariant_checker (
         if (rewritten && wr_par == 1'(b)) taint_q[b] <= 1'b0;
         else if (ev_hit[b]) taint_q[b] <= 1'b1;
       end
+      if (sof_take) fr_active_q <= 1'b1;
+      else if (wr_done) fr_active_q <= 1'b0;
       if (sof_take) begin
         fr_clean_q  <= 1'b1;
         fr_bursts_q <= '0;
@@ -91,9 +96,9 @@ module ant_invariant_checker (
 
   // BLEND WEIGHT CAP
   // The cap of a beat is TNR_CAP of the last frame start of its parity at the input, taken when
-  // the beat reaches stage 6, where the weight is capped.
-  localparam int CapStage = 6;
-  localparam int WeightStage = 7;
+  // the beat reaches stage 7, where the weight is capped.
+  localparam int CapStage = 7;
+  localparam int WeightStage = 8;
   logic [7:0] cap_q[2];
   logic [WeightStage:1] beat_q;
   logic [WeightStage:1] par_q;
@@ -116,8 +121,8 @@ module ant_invariant_checker (
   assert property (@(posedge clk) disable iff (!rst_n) beat_q == tnr_valid_s);
   ap_weight_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beat_q[WeightStage] |-> tnr_alpha_s7[7:0] <= beat_cap_q && tnr_alpha_s7[15:8] <= beat_cap_q
-      && tnr_alpha_s7[23:16] <= beat_cap_q && tnr_alpha_s7[31:24] <= beat_cap_q);
+    beat_q[WeightStage] |-> tnr_alpha_s8[7:0] <= beat_cap_q && tnr_alpha_s8[15:8] <= beat_cap_q
+      && tnr_alpha_s8[23:16] <= beat_cap_q && tnr_alpha_s8[31:24] <= beat_cap_q);
 
 endmodule
 
@@ -151,6 +156,6 @@ bind ant_top ant_invariant_checker u_invariant_checker (
     .me_out_par    (u_tnr.me_out_sb[ANT_SB_PAR]),
     .tnr_win_fire  (u_tnr.tnr_win_fire),
     .tnr_cur_par   (u_tnr.tnr_cur_sb[ANT_SB_PAR]),
-    .tnr_valid_s   (u_tnr.tnr_valid_s[7:1]),
-    .tnr_alpha_s7  (u_tnr.tnr_alpha_s7)
+    .tnr_valid_s   (u_tnr.tnr_valid_s[8:1]),
+    .tnr_alpha_s8  (u_tnr.tnr_alpha_s8)
 );

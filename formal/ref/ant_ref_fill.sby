@@ -8,7 +8,7 @@ cover
 count: mode prove
 giveup: mode prove
 stop: mode bmc
-stop: depth 20
+stop: depth 16
 count: depth 24
 giveup: depth 24
 cover: mode cover

@@ -291,13 +291,16 @@ module ant_ref_valid_formal (
 
   // BUFFERS NOT YET REWRITTEN
   // A read error or watchdog taints both buffers, and a write error, write watchdog or deadline
-  // taints the buffer being written. A buffer is rewritten by a frame that takes its SOF after
-  // the taint, has one write burst per line accepted and ends with no event of either kind.
+  // taints the buffer being written. Write events count only from a frame's SOF to its end, because
+  // the B of a burst accepted after a write give-up can still raise EV_WR_ERR once its frame has
+  // ended. A buffer is rewritten by a frame that takes its SOF after the taint, has one write burst
+  // per line accepted and ends with no event of either kind.
   wire       ev_rd = dut.fill_ev_err || dut.fill_ev_wdog;
   wire       ev_wr = dut.ref_wr_ev_err || dut.ref_wr_ev_wdog || dut.ref_wr_ev_deadline;
   wire       wr_par = dut.ctx_par_q;
   wire       rd_buf = !dut.ctx_par_q;
-  wire [1:0] ev_hit = {2{ev_rd}} | ({1'b0, ev_wr} << wr_par);
+  logic      fr_active_q;
+  wire [1:0] ev_hit = {2{ev_rd}} | ({1'b0, ev_wr && fr_active_q} << wr_par);
   logic [1:0] taint_q;
   logic       fr_clean_q;
   logic [2:0] fr_bursts_q;
@@ -309,6 +312,7 @@ module ant_ref_valid_formal (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taint_q     <= 2'b00;
+      fr_active_q <= 1'b0;
       fr_clean_q  <= 1'b0;
       fr_bursts_q <= 3'd0;
     end else begin
@@ -316,6 +320,8 @@ module ant_ref_valid_formal (
         if (rewritten && wr_par == b) taint_q[b] <= 1'b0;
         else if (ev_hit[b]) taint_q[b] <= 1'b1;
       end
+      if (sof_take) fr_active_q <= 1'b1;
+      else if (dut.ref_wr_done) fr_active_q <= 1'b0;
       if (sof_take) begin
         fr_clean_q  <= 1'b1;
         fr_bursts_q <= 3'd0;

@@ -106,9 +106,9 @@ module ant_tnr_cap_formal (
 
   // STAGE TRACKING
   // Beats are followed from the window by their parity. The cap of a beat is the one of the last
-  // frame start of its parity when the beat reaches stage 6, where the weight is capped.
-  localparam int CapStage = 6;
-  localparam int WeightStage = 7;
+  // frame start of its parity when the beat reaches stage 7, where the weight is capped.
+  localparam int CapStage = 7;
+  localparam int WeightStage = 8;
   logic [WeightStage:1] beat_q;
   logic [WeightStage:1] par_q;
   logic [        7:0] beat_cap_q;
@@ -127,7 +127,7 @@ module ant_tnr_cap_formal (
   end
 
   // PROPERTIES
-  wire [31:0] weight = dut.tnr_alpha_s7;
+  wire [31:0] weight = dut.tnr_alpha_s8;
 
   always_comb begin
     if (rst_n && !init_q) begin
