@@ -4,7 +4,7 @@ valid_cover
 
 [options]
 valid: mode bmc
-valid: depth 40
+valid: depth 47
 valid_cover: mode cover
 valid_cover: depth 30
 
