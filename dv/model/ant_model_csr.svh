@@ -33,9 +33,11 @@ class ant_model_csr;
       return 32'h0FFF_0FFF;
       ANT_REG_FLOOR: return 32'h0000_FFFF;
       ANT_REG_GHOST: return 32'h0000_FFFF;
+      ANT_REG_ME_ZERO: return 32'h7FFF_0FFF;
       ANT_REG_TNR_CAP: return 32'h0000_00FF;
       ANT_REG_TNR_OCC: return 32'h0000_03FF;
-      ANT_REG_TNR_SPATIAL: return 32'h0FFF_FFFF;
+      ANT_REG_TNR_SPATIAL: return 32'h00FF_FFFF;
+      ANT_REG_TNR_EDGE: return 32'h0000_03FF;
       ANT_REG_REF_BASE_A, ANT_REG_REF_BASE_B: return 32'hFFFF_F000;
       ANT_REG_REF_PITCH: return 32'h0000_FE00;
       ANT_REG_REF_RD_WDOG, ANT_REG_REF_WR_WDOG: return 32'h0000_FFFF;
@@ -47,7 +49,7 @@ class ant_model_csr;
 
   static function bit [31:0] reset_value(bit [11:0] addr);
     case (addr & 12'hFFC)
-      ANT_REG_CTRL: return 32'h0000_0116;
+      ANT_REG_CTRL: return 32'h0000_1716;
       ANT_REG_FRAME_SIZE: return {4'd0, 12'd2160, 4'd0, 12'd3840};
       ANT_REG_FRAME_TIMEOUT: return 32'h0010_0000;
       ANT_REG_LINE_TIMEOUT: return 32'd6400;
@@ -59,9 +61,11 @@ class ant_model_csr;
       return {4'd0, 12'd4032, 4'd0, 12'd3072};
       ANT_REG_FLOOR: return 32'h0000_0100;
       ANT_REG_GHOST: return 32'h0000_0900;
+      ANT_REG_ME_ZERO: return {1'b0, 3'd1, 12'd1024, 4'd0, 12'd64};
       ANT_REG_TNR_CAP: return 32'h0000_00C0;
       ANT_REG_TNR_OCC: return 32'd48;
-      ANT_REG_TNR_SPATIAL: return {4'd0, 4'd4, 8'd1, 8'd2, 8'd4};
+      ANT_REG_TNR_SPATIAL: return {8'd0, 8'd1, 8'd2, 8'd4};
+      ANT_REG_TNR_EDGE: return 32'd48;
       ANT_REG_REF_BASE_B: return 32'h0100_0000;
       ANT_REG_REF_PITCH: return 32'd7680;
       ANT_REG_REF_RD_WDOG, ANT_REG_REF_WR_WDOG: return 32'd4096;
@@ -131,13 +135,18 @@ class ant_model_csr;
     c.ratio[2] = int'(r[word(ANT_REG_RATIO2)]);
     c.floor_level = int'(r[word(ANT_REG_FLOOR)]);
     c.ghost_k2 = int'(r[word(ANT_REG_GHOST)]);
+    v = r[word(ANT_REG_ME_ZERO)];
+    c.zero_coarse = int'(v[11:0]);
+    c.zero_refine = int'(v[27:16]);
+    c.zero_shift = int'(v[30:28]);
     c.cap = int'(r[word(ANT_REG_TNR_CAP)]);
     c.occ = int'(r[word(ANT_REG_TNR_OCC)]);
     v = r[word(ANT_REG_TNR_SPATIAL)];
     c.spwc = int'(v[7:0]);
     c.spwe = int'(v[15:8]);
     c.spwd = int'(v[23:16]);
-    c.spsh = int'(v[27:24]);
+    v = r[word(ANT_REG_TNR_EDGE)];
+    c.edge_limit = int'(v[9:0]);
     c.base[0] = r[word(ANT_REG_REF_BASE_A)];
     c.base[1] = r[word(ANT_REG_REF_BASE_B)];
     c.pitch = int'(r[word(ANT_REG_REF_PITCH)]);
@@ -149,8 +158,9 @@ class ant_model_csr;
   endfunction
 
   static function bit is_frame_reg(bit [11:0] addr);
-    return addr >= ANT_REG_CTRL && addr <= ANT_REG_DPC_CTRL &&
-        addr[11:2] != ANT_REG_COMMAND[11:2] && field_mask(addr) != 0;
+    bit [11:0] word = addr & 12'hFFC;
+    return word >= ANT_REG_CTRL && word <= ANT_REG_DPC_CTRL && word != ANT_REG_COMMAND &&
+        field_mask(word) != 0;
   endfunction
 
   static function ant_cfg decode_reset();
