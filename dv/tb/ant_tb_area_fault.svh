@@ -189,6 +189,7 @@ class test_fault_recovery extends test_motion;
     int y = rng.range(1, ht - 2);
     bit [31:0] addr;
     longint t0;
+    longint start = env.now();
 
     env.clear_errors();
     env.read_counters(counts_before);
@@ -278,10 +279,9 @@ class test_fault_recovery extends test_motion;
         stop(number_f, int'(cfg.wr_wdog) + 400, env.axi_vif.awvalid || env.axi_vif.wvalid, "writes");
       end
       RECOVER_STOP_RESPONSE: begin
-        wait_output(number_f, kind.name());
-        t0 = env.now();
-        while (!(env.axi.b_q.size() > 0 && env.now() - env.axi.last_w_cycle >= 32 &&
-                 !env.axi_vif.awvalid && !env.axi_vif.wvalid) && env.now() - t0 < 4000)
+        // Bursts leave in address order, so the frame's last W beat writes its last word.
+        addr = buffer_base(parity) + 32'(ht - 1) * 32'(cfg.pitch) + 32'(32 * (w / 16 - 1));
+        while (env.axi.written(addr, start, env.now() + 1) == null && env.now() - start < 400000)
           env.wait_cycles(1);
         stop(number_f, int'(cfg.deadline) + 400, env.axi.b_q.size() > 0, "write responses");
       end

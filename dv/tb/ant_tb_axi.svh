@@ -80,7 +80,6 @@ class ant_axi_responder;
   // READ AND WRITE TIMELINE
   ant_ar_rec_t ar_log[$];
   longint rd_err_cycles[$];  // R beats taken with SLVERR or DECERR
-  longint last_w_cycle = -1;
   longint ar_offered = -1;
 
   function new(virtual ant_axi_if v, virtual ant_sys_if s, ant_rng r);
@@ -218,7 +217,6 @@ class ant_axi_responder;
       if (trace) ant_log::info($sformatf("axi: AW %08h len %0d", q.addr, q.len));
     end
     if (vif.wvalid && vif.wready) begin
-      last_w_cycle = now;
       w_q.push_back('{vif.wdata, vif.wstrb, vif.wlast});
       if (trace && vif.wlast) ant_log::info("axi: W last");
     end
