@@ -1,12 +1,15 @@
 +incdir+rtl/include
 rtl/common/ant_reset_sync.v
+rtl/common/ant_ram_sp_tile.v
 rtl/common/ant_ram_sp.v
+rtl/common/ant_ram_1r1w_tile.v
 rtl/common/ant_ram_1r1w.v
 rtl/common/ant_fifo.v
 rtl/ing/ant_ing_port.v
 rtl/ing/ant_ing_pool.v
 rtl/ing/ant_ing_align.v
 rtl/ing/ant_ing.v
+rtl/dpc/ant_dpc_mode.v
 rtl/dpc/ant_dpc_lane.v
 rtl/dpc/ant_dpc_rank.v
 rtl/dpc/ant_dpc_map.v
