@@ -472,6 +472,50 @@ Throughput
 
   build/sim/obj/Vant_tb_top +TEST=throughput_4k +SEED=1 +verilator+seed+1 +verilator+rand+reset+2
 
+Faults, edge defects and full width
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were run on the tree merged from main on the last day, with the reflected edge rule in ``ant_dpc`` and in the model, one run at a time next to the full-frame run. The host was shared and heavily loaded, so the wall times are long and vary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Run
+     - Result
+     - Wall time
+     - Note
+   * - fault_slverr_me_row 1
+     - pass
+     - 10 to 87 s
+     - RD_ERR 1, two error beats, 160 refine cycles in frame 1, no AR offered after the error beat
+   * - fault_decerr_me_row 1
+     - pass
+     - 11 to 96 s
+     - RD_ERR 1, two error beats, 80 refine cycles in frame 2
+   * - fault_recovery 1
+     - pass
+     - 45 to 243 s
+     - 21 episodes, 41 frames, every next frame restarted except after the lost exposure-0 frame start, where it keeps its reference
+   * - fault_recovery 2, 3
+     - fail, listed
+     - 25 s, 38 s
+     - The frame with a lost line differs from the model, see below
+   * - dpc_edge_pairs 1, 2
+     - pass
+     - 9 s, 8 s
+     - The model corrects 28 of 28 defect pixels in every frame, 78 beats with a dynamic correction in block and model
+   * - me_full_width 1
+     - pass
+     - 242 s
+     - 1,461,170 cycles, output stalled 140,073 cycles in long stalls, 16 reads queued at the peak, vectors (2, -2) and (2, -4) seen, 258 static and 2,003 dynamic correction beats
+
+``fault_recovery`` seeds 2 and 3 passed on the tree before the last merge and fail after it, in the episode with a lost line. In seed 2 exposure 2 loses line 10 at a stagger of 14 and 14 lines, after exposure 0's last line. In seed 3 exposure 0 loses line 14 at s1 = 14, in the period of exposure 1's frame start. These are the two cases of the measured tail period and the moved frame start that the ingress specification added, which the model follows and ``ant_ing`` does not have yet. The test stays in the list and in ``dv/tests/known_failing.txt``.
+
+The checks of these tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78, and ``me_full_width`` failed from line 1 of frame 0 on. With both DPC enables off that tree passed ``me_full_width``, so the defect detector was the only difference. ``fault_recovery`` failed twice on our own mistakes: once when the model was told about the response stop after the frame had left, so it expected the next frame to keep its reference, and once when the stop began between the AW and the W beats of the last burst, so no deadline passed and the B_DEADLINE check fired. An earlier build of ``me_full_width`` with four frames passed in 596 s on the loaded host.
+
+``make full-frame`` ran once on seed 1, on the tree before the last two merges from main, that is without the edge rule of the defect detector in block and model and before the new ingress rule of the model. Frame 0 restarted and frames 1 and 2 ran with a reference, moving by (2, -2) and (2, -4). Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop, pool-full and missing-line counters stayed at zero. The three frames took 28,244,857 cycles from the first frame start, with the output stalled for 3,052,073 cycles in long stalls and 16 reads queued at the peak. The run took 5,464 s of wall time (2,519 s of CPU) and 1.4 GB. An earlier start was stopped after 20 minutes because its log was still buffered, and the progress lines are flushed since.
+
 Denoising
 ~~~~~~~~~
 
@@ -505,7 +549,8 @@ Not done yet:
 - ``make coverage`` measures line and branch coverage of the RTL over every test and seed of the list. The cover points above are reached by construction and visible in the logs, but not measured, because the checkers hold no cover properties yet.
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
-- The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
+- ``make full-frame`` has run once, on seed 1 and on the tree before the last two merges from main. It is not part of ``make test``.
+- ``fault_recovery`` runs with DPCD_EN off and at 64 or 128 pixels, and draws each fault once per seed.
 - Each test runs one to four seeds.
 - ``tables_reset`` shows that the sigma and alpha tables read as zero after reset, since random initial state would otherwise differ from the model. No test reads a table bank while it is written, because that output is undefined.
 
