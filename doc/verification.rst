@@ -510,11 +510,11 @@ The tests below were run on the tree merged from main on the last day, with the 
      - 242 s
      - 1,461,170 cycles, output stalled 140,073 cycles in long stalls, 16 reads queued at the peak, vectors (2, -2) and (2, -4) seen, 258 static and 2,003 dynamic correction beats
 
-``fault_recovery`` seeds 2 and 3 passed on the tree before the last merge and fail after it, in the episode with a lost line. In seed 2 exposure 2 loses line 10 at a stagger of 14 and 14 lines, after exposure 0's last line. In seed 3 exposure 0 loses line 14 at s1 = 14, in the period of exposure 1's frame start. These are the two cases of the measured tail period and the moved frame start that the ingress specification added, which the model follows and ``ant_ing`` does not have yet. The test stays in the list and in ``dv/tests/known_failing.txt``.
+``fault_recovery`` seeds 2 and 3 passed on the tree before the last merge and fail after it, in the episode with a lost line. In seed 2 exposure 2 loses line 10 at a stagger of 14 and 14 lines, after exposure 0's last line. In seed 3 exposure 0 loses line 14 at s1 = 14, in the period of exposure 1's frame start. These are the two cases of the measured tail period and the moved frame start that the ingress specification added, which the model follows and ``ant_ing`` does not have yet. Built against the model from before that change, the same RTL passes both seeds. The test stays in the list and in ``dv/tests/known_failing.txt``.
 
 The checks of these tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78, and ``me_full_width`` failed from line 1 of frame 0 on. With both DPC enables off that tree passed ``me_full_width``, so the defect detector was the only difference. ``fault_recovery`` failed twice on our own mistakes: once when the model was told about the response stop after the frame had left, so it expected the next frame to keep its reference, and once when the stop began between the AW and the W beats of the last burst, so no deadline passed and the B_DEADLINE check fired. An earlier build of ``me_full_width`` with four frames passed in 596 s on the loaded host.
 
-``make full-frame`` ran once on seed 1, on the tree before the last two merges from main, that is without the edge rule of the defect detector in block and model and before the new ingress rule of the model. Frame 0 restarted and frames 1 and 2 ran with a reference, moving by (2, -2) and (2, -4). Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop, pool-full and missing-line counters stayed at zero. The three frames took 28,244,857 cycles from the first frame start, with the output stalled for 3,052,073 cycles in long stalls and 16 reads queued at the peak. The run took 5,464 s of wall time (2,519 s of CPU) and 1.4 GB. An earlier start was stopped after 20 minutes because its log was still buffered, and the progress lines are flushed since.
+``make full-frame`` ran once on seed 1, on the tree before the last two merges from main. Block and model then had neither the edge rule of the defect detector, the zero-vector margin of the search nor the edge-preserving spatial kernel, and the model did not yet have the new ingress rule. Frame 0 restarted and frames 1 and 2 ran with a reference, moving by (2, -2) and (2, -4). Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop, pool-full and missing-line counters stayed at zero. The three frames took 28,244,857 cycles from the first frame start, with the output stalled for 3,052,073 cycles in long stalls and 16 reads queued at the peak. The run took 5,464 s of wall time (2,519 s of CPU) and 1.4 GB. An earlier start was stopped after 20 minutes because its log was still buffered, and the progress lines are flushed since.
 
 Denoising
 ~~~~~~~~~
