@@ -162,7 +162,7 @@ class test_fault_recovery extends test_motion;
     return b == 0 ? cfg.base_a : cfg.base_b;
   endfunction
 
-  // Number of the frame the sensor starts at cycle start, or -1 if the block does not accept it.
+  // Number the block gives sensor frame f, or -1 if it does not accept the frame.
   task accepted(ant_sensor_frame f, output int number);
     int count;
     if (env.now() >= f.start_cycle)
