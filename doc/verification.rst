@@ -286,7 +286,7 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
      - As above with DECERR on line 40 of buffer B (tile row 2), which frame 2 reads, so tile rows 1 to 5 go spatial. Seven frames
      - As above, with frame 3 restarted
    * - fault_recovery
-     - ME_EN and GHOST_EN on, DPCD_EN off so that the edge rule of the defect detector stays out of these checks, a texture moving by up to 8 pixels a frame, W = 128 on odd seeds and 64 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated, lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (after the frame's last W beat, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model
+     - ME_EN and GHOST_EN on, DPCD_EN off so that the edge rule of the defect detector stays out of these checks, a texture moving by up to 8 pixels a frame, W = 128 on odd seeds and 64 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated, lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (from the W beat of the frame's last word, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model
      - For each fault the counter of its event moves (RD_ERR by exactly one), and the first frame accepted after the fault frame closes whole, matches the model and restarts. It keeps its reference after a lost exposure-0 frame start, and either is accepted after an extra line or a line of index 3
    * - dpc_edge_pairs
      - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
@@ -472,6 +472,50 @@ Throughput
 
   build/sim/obj/Vant_tb_top +TEST=throughput_4k +SEED=1 +verilator+seed+1 +verilator+rand+reset+2
 
+Faults, edge defects and full width
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were run on the tree merged from main on the last day, with the reflected edge rule in ``ant_dpc`` and in the model, one run at a time next to the full-frame run. The host was shared and heavily loaded, so the wall times are long and vary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Run
+     - Result
+     - Wall time
+     - Note
+   * - fault_slverr_me_row 1
+     - pass
+     - 10 to 87 s
+     - RD_ERR 1, two error beats, 160 refine cycles in frame 1, no AR offered after the error beat
+   * - fault_decerr_me_row 1
+     - pass
+     - 11 to 96 s
+     - RD_ERR 1, two error beats, 80 refine cycles in frame 2
+   * - fault_recovery 1
+     - pass
+     - 45 to 243 s
+     - 21 episodes, 41 frames, every next frame restarted except after the lost exposure-0 frame start, where it keeps its reference
+   * - fault_recovery 2, 3
+     - fail, listed
+     - 25 s, 38 s
+     - The frame with a lost line differs from the model, see below
+   * - dpc_edge_pairs 1, 2
+     - pass
+     - 9 s, 8 s
+     - The model corrects 28 of 28 defect pixels in every frame, 78 beats with a dynamic correction in block and model
+   * - me_full_width 1
+     - pass
+     - 242 s
+     - 1,461,170 cycles, output stalled 140,073 cycles in long stalls, 16 reads queued at the peak, vectors (2, -2) and (2, -4) seen, 258 static and 2,003 dynamic correction beats
+
+``fault_recovery`` seeds 2 and 3 passed on the tree before the last merge and fail after it, in the episode with a lost line. In seed 2 exposure 2 loses line 10 at a stagger of 14 and 14 lines, after exposure 0's last line. In seed 3 exposure 0 loses line 14 at s1 = 14, in the period of exposure 1's frame start. These are the two cases of the measured tail period and the moved frame start that the ingress specification added, which the model follows and ``ant_ing`` does not have yet. Built against the model from before that change, the same RTL passes both seeds. The test stays in the list and in ``dv/tests/known_failing.txt``.
+
+The checks of these tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78, and ``me_full_width`` failed from line 1 of frame 0 on. With both DPC enables off that tree passed ``me_full_width``, so the defect detector was the only difference. ``fault_recovery`` failed twice on our own mistakes: once when the model was told about the response stop after the frame had left, so it expected the next frame to keep its reference, and once when the stop began between the AW and the W beats of the last burst, so no deadline passed and the B_DEADLINE check fired. An earlier build of ``me_full_width`` with four frames passed in 596 s on the loaded host.
+
+``make full-frame`` ran once on seed 1, on the tree before the last two merges from main. Block and model then had neither the edge rule of the defect detector, the zero-vector margin of the search nor the edge-preserving spatial kernel, and the model did not yet have the new ingress rule. Frame 0 restarted and frames 1 and 2 ran with a reference, moving by (2, -2) and (2, -4). Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop, pool-full and missing-line counters stayed at zero. The three frames took 28,244,857 cycles from the first frame start, with the output stalled for 3,052,073 cycles in long stalls and 16 reads queued at the peak. The run took 5,464 s of wall time (2,519 s of CPU) and 1.4 GB. An earlier start was stopped after 20 minutes because its log was still buffered, and the progress lines are flushed since.
+
 Denoising
 ~~~~~~~~~
 
@@ -505,7 +549,8 @@ Not done yet:
 - ``c_slverr_mid_tile_row_motion`` was not hit in the coverage run, which predates ``fault_slverr_me_row`` (see Coverage).
 - The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
 - ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
-- The throughput run covers two frames of 48 lines. A full 2,160-line frame is not simulated.
+- ``make full-frame`` has run once, on seed 1 and on the tree before the last two merges from main. It is not part of ``make test``.
+- ``fault_recovery`` runs with DPCD_EN off and at 64 or 128 pixels, and draws each fault once per seed.
 - Each test runs one to four seeds.
 - ``tables_reset`` shows that the sigma and alpha tables read as zero after reset, since random initial state would otherwise differ from the model. No test reads a table bank while it is written, because that output is undefined.
 
