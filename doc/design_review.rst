@@ -143,17 +143,17 @@ The denoiser's edge-preserving spatial kernel, the zero-vector margin of the mot
      - With a large sigma (inverse sigma 3) and EDGE = 48, a dark tap 1,000,000 codes away is clamped to 65,535 and taken, so an edge is smeared by a quarter of full scale. The occlusion test clamps alike.
      - medium
      - The differences are 20 bits wide and the products 36 bits, split into 16x16 partial products.
-     - ``tnr_edge_kernel``
+     - Every denoiser test against the model. No directed test sets an inverse sigma below 4, so the clamp case itself is not run.
    * - RR3
      - A fixed margin of 64 keeps the zero vector on only 42% of flat noisy tiles at a sigma of 63 codes, because the SAD of noise grows with the noise.
      - medium
-     - The margin adds the zero vector's own SAD shifted right by ME_ZERO.SHIFT (reset 1, half the SAD).
+     - The margin adds the zero vector's own SAD shifted right by ME_ZERO.SHIFT (reset 2, a quarter of the SAD, after the denoising runs).
      - ``denoise_psnr`` static scenes, ``motion_global`` flat noisy scene
    * - RR4
      - With only the centre taken, w = 4 is divided through recip(0x8000) = 65532, and a full-scale pixel moves by 64 codes.
      - low
      - A power-of-two weight sum is divided by a shift.
-     - ``tnr_edge_kernel``
+     - ``tnr_texture_kept`` (every neighbour left out, every output pixel equal to the merged input)
 
 Found in testing
 ================

@@ -7,7 +7,7 @@ MODEL_F ?= dv/model/ant_model_pkg.sv
 RTL_INC ?= rtl/include
 
 # Unit checkers bound into the top-level build, by unit name.
-UNIT_CHECKED ?=
+UNIT_CHECKED ?= ing dpc mrg me tnr ref csr
 UNIT_CHECKERS := $(addprefix dv/checkers/ant_,$(addsuffix _checker.sv,$(UNIT_CHECKED)))
 SIM_SOURCES := $(MODEL_F) dv/tb/ant_tb_if.sv dv/tb/ant_tb_pkg.sv \
 	dv/checkers/ant_top_checker.sv $(UNIT_CHECKERS) dv/checkers/ant_invariant_checker.sv \

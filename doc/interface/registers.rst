@@ -89,7 +89,7 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
    * - 0x058
      - ME_ZERO
      - RW, F
-     - 0x14000040
+     - 0x24000040
    * - 0x060
      - TNR_CAP
      - RW, F
@@ -105,7 +105,7 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
    * - 0x06C
      - TNR_EDGE
      - RW, F
-     - 0x00000030
+     - 0x00000010
    * - 0x070
      - REF_BASE_A
      - RW, F
@@ -324,7 +324,7 @@ Frame-level registers read back the working set, that is the last value written,
    * - ME_ZERO
      - [30:28]
      - SHIFT
-     - 1
+     - 2
      - The margin also holds the zero vector's own SAD shifted right by SHIFT (0 turns this part off)
    * - TNR_CAP
      - [7:0]
@@ -344,7 +344,7 @@ Frame-level registers read back the working set, that is the last value written,
    * - TNR_EDGE
      - [9:0]
      - EDGE
-     - 48
+     - 16
      - Largest normalized difference of a spatial neighbour that is still averaged, in sigma/16 units
    * - REF_BASE_A, REF_BASE_B
      - [31:12]

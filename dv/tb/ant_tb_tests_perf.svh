@@ -369,7 +369,6 @@ class test_denoise_psnr extends ant_test;
     cfg.spwc = spatial[7:0];
     cfg.spwe = spatial[15:8];
     cfg.spwd = spatial[23:16];
-    cfg.spsh = 0;
     edge_word = ant_model_csr::reset_value(ANT_REG_TNR_EDGE);
     zero_word = ant_model_csr::reset_value(ANT_REG_ME_ZERO);
     if ($value$plusargs("OCC=%d", v)) cfg.occ = v;
@@ -381,6 +380,10 @@ class test_denoise_psnr extends ant_test;
     end
     if ($value$plusargs("EDGE=%d", v)) edge_word = v;
     if ($value$plusargs("ZERO=%h", v)) zero_word = v;
+    cfg.edge_limit = edge_word[9:0];
+    cfg.zero_coarse = zero_word[11:0];
+    cfg.zero_refine = zero_word[27:16];
+    cfg.zero_shift = zero_word[30:28];
     if ($value$plusargs("ME_EN=%d", v)) cfg.me_en = v[0];
     if ($value$plusargs("DPCD_EN=%d", v)) cfg.dpcd_en = v[0];
     if ($value$plusargs("GHOST_EN=%d", v)) cfg.ghost_en = v[0];
