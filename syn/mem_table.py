@@ -8,8 +8,8 @@ MACRO_MIN_BITS = 4096
 MODULE_IL = re.compile(r"^module \\(\S+)$")
 CELL_IL = re.compile(r"^  cell \$mem_v2 \\(\S+)$")
 PARAM_IL = re.compile(r"^    parameter \\(SIZE|WIDTH) (\d+)$")
-MODULE_V = re.compile(r"^module \\?ant_([a-z]+)\W")
-MACRO_V = re.compile(r"^\s*((?:fakeram7|fakeregfile)_(\d+)x(\d+))\s+\S+\s*\($")
+MODULE_V = re.compile(r"^module \\?(?:ant_([a-z]+))?[^ (]*")
+MACRO_V = re.compile(r"^\s*\\?((?:fakeram7|fakeregfile)_(\d+)x(\d+))\S*\s+\S+\s*\($")
 
 
 def unit_of(module):
@@ -44,7 +44,7 @@ def read_macros(netlist):
     unit = None
     for line in Path(netlist).read_text().splitlines():
         if match := MODULE_V.match(line):
-            unit = match[1]
+            unit = unit_of(line) or match[1]
         elif match := MACRO_V.match(line):
             name, depth, width = match[1], int(match[2]), int(match[3])
             count = macros[unit].get(name, (depth, width, 0))[2] + 1

@@ -36,11 +36,12 @@ synth-tree-%:
 # MEMORY TABLE
 # Bits of the arrays that go to macros, from the RTL, against the macro bits of the netlists.
 # The full netlist is preferred, and a unit netlist stands in for a unit it does not hold.
+MEM_NETLISTS ?= $(wildcard $(SYNTH_DIR)/results/asap7/ant_top/*/1_2_yosys.v)
+
 .PHONY: mem-table
 
 mem-table:
 	mkdir -p $(SYNTH_DIR)
 	$(YOSYS) -q -l $(SYNTH_DIR)/arrays.log -p 'read_slang -f $(RTL_F) --top $(TOP) --keep-hierarchy; \
 	  hierarchy -top $(TOP); memory_collect; tee -q -o $(SYNTH_DIR)/arrays.il dump t:$$mem_v2'
-	python3 syn/mem_table.py $(SYNTH_DIR)/arrays.il \
-	  $(wildcard $(SYNTH_DIR)/results/asap7/ant_top/*/1_2_yosys.v)
+	python3 syn/mem_table.py $(SYNTH_DIR)/arrays.il $(MEM_NETLISTS)
