@@ -1,10 +1,11 @@
 # GATE-LEVEL SIMULATION
-# The netlist of one unit replaces its RTL in the top-level testbench, which runs one test in
-# Verilator. Icarus then resets the design from an unknown state and checks the control
-# outputs. GLS_FULL names a netlist of the whole design, which the reset check takes instead.
+# The synthesized netlist of one unit, taken from its layout run, replaces the unit's RTL in
+# the top-level testbench, which runs one test in Verilator. Icarus then resets the design
+# from an unknown state and checks the control outputs. GLS_NETLIST can name the routed
+# netlist instead, and GLS_FULL a netlist of the whole design for the reset check.
 GLS_DIR ?= $(BUILD)/gls
 GLS_UNIT ?= csr
-GLS_NETLIST ?= $(BUILD)/pnr/results/asap7/ant_top/pnr_$(GLS_UNIT)/6_final.v
+GLS_NETLIST ?= $(BUILD)/pnr/results/asap7/ant_top/pnr_$(GLS_UNIT)/1_2_yosys.v
 GLS_TEST ?= clean_recursion
 GLS_SEED ?= 1
 GLS_FULL ?=
