@@ -1,8 +1,10 @@
 # LAYOUT
 # Each block is laid out from a copy of the committed tree, so edits made while the flow runs
-# do not reach it. PNR_BLOCKS names the modules without their ant_ prefix.
+# do not reach it. PNR_BLOCKS names the modules without their ant_ prefix. A unit over about
+# 50,000 cells does not fit the flow in 24 GB, so it is laid out as one of its repeated
+# slices (ant_tnr_lane for ant_tnr).
 PNR_DIR      := $(abspath $(BUILD)/pnr)
-PNR_BLOCKS   ?= csr
+PNR_BLOCKS   ?= csr tnr_lane
 PNR_CORES    ?= 4
 PNR_FLOW      = nice $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) SYNTH_KEEP_MODULES=
 
