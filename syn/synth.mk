@@ -38,10 +38,21 @@ synth-tree-%:
 # The full netlist is preferred, and a unit netlist stands in for a unit it does not hold.
 MEM_NETLISTS ?= $(wildcard $(SYNTH_DIR)/results/asap7/ant_top/*/1_2_yosys.v)
 
-.PHONY: mem-table
+.PHONY: mem-table mem-table-rtl
 
 mem-table:
 	mkdir -p $(SYNTH_DIR)
-	$(YOSYS) -q -l $(SYNTH_DIR)/arrays.log -p 'read_slang -f $(RTL_F) --top $(TOP) --keep-hierarchy; \
-	  hierarchy -top $(TOP); memory_collect; tee -q -o $(SYNTH_DIR)/arrays.il dump t:$$mem_v2'
+	$(YOSYS) -q -l $(SYNTH_DIR)/arrays.log -p 'read_slang -f $(RTL_F) --top $(TOP) --keep-hierarchy' \
+	  -p 'hierarchy -top $(TOP)' -p 'memory_collect' -p 'tee -q -o $(SYNTH_DIR)/arrays.il dump t:$$mem_v2'
 	python3 syn/mem_table.py $(SYNTH_DIR)/arrays.il $(MEM_NETLISTS)
+
+# The same table before synthesis, from the design elaborated with the macro models in place of
+# the macros. Synthesis keeps every macro instance, so the counts agree with a netlist's.
+mem-table-rtl:
+	mkdir -p $(SYNTH_DIR)
+	$(YOSYS) -q -l $(SYNTH_DIR)/arrays.log -p 'read_slang -f $(RTL_F) --top $(TOP) --keep-hierarchy' \
+	  -p 'hierarchy -top $(TOP)' -p 'memory_collect' -p 'tee -q -o $(SYNTH_DIR)/arrays.il dump t:$$mem_v2'
+	$(YOSYS) -q -l $(SYNTH_DIR)/macros_rtl.log \
+	  -p 'read_slang -f $(RTL_F) $(MACRO_MODELS) -D ANT_SYNTH_MACROS --top $(TOP) --keep-hierarchy' \
+	  -p 'hierarchy -top $(TOP)' -p 'write_verilog -noattr $(SYNTH_DIR)/macros_rtl.v'
+	python3 syn/mem_table.py $(SYNTH_DIR)/arrays.il $(SYNTH_DIR)/macros_rtl.v
