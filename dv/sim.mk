@@ -2,7 +2,7 @@
 SIM_DIR ?= build/sim
 ANT_F ?= rtl/ant.f
 SIM_JOBS ?= 4
-TEST_JOBS ?= 2
+TEST_JOBS ?= $(JOBS)
 MODEL_F ?= dv/model/ant_model_pkg.sv
 RTL_INC ?= rtl/include
 

@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys, run from the repository root.
 
 FORMAL_BUILD ?= build/formal
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 FORMAL_TASK_LIMIT ?= 2400
 
 # name, sby file, sby task
