@@ -234,8 +234,10 @@ module ant_ref (
     ref_copy_frac, ref_copy_pitch, ref_copy_base_rd, ref_copy_height, ref_copy_width
   };
   wire ref_dec_go = (ref_open_q != 2'd0) && ref_prev_done_q && !ref_dec_valid;
+  wire ref_rd_abort;
+  // A read abort clears both valid bits only at the end of its cycle but takes effect in it.
   wire ref_use = ref_valid_q[!ref_dec_par_q] && (ref_rec_q[!ref_dec_par_q] == ref_want)
-      && !ref_copy_restart && !ref_rd_giveup;
+      && !ref_copy_restart && !ref_rd_giveup && !ref_rd_abort;
 
   // FRAME CONTEXT
   reg [ANT_X_W-1:0] ctx_width_q;
@@ -306,8 +308,7 @@ module ant_ref (
   end
 
   // VALIDITY
-  wire ref_rd_abort;
-  reg  ref_rd_failed_q;  // the current frame had a read failure
+  reg ref_rd_failed_q;  // the current frame had a read failure
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

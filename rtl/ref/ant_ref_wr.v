@@ -397,8 +397,11 @@ module ant_ref_wr (
   wire wr_b_live = wr_b_hs && !wr_b_stale && (wr_live_q != {REF_LEDGER_CNT_W{1'b0}});
   wire wr_b_error = wr_b_live && m_axi_bresp[1];
   wire wr_abandon;
-  wire [REF_LEDGER_CNT_W-1:0] wr_live_next = wr_live_q + {4'd0, wr_aw_hs} - {4'd0, wr_b_live};
-  wire [REF_LEDGER_CNT_W-1:0] wr_stale_next = wr_stale_q - {4'd0, wr_b_stale};
+  // An AW accepted during a give-up was issued before it, so it belongs to the abandoned frame.
+  wire wr_aw_live = wr_aw_hs && !wr_giveup_q;
+  wire wr_aw_stale = wr_aw_hs && wr_giveup_q;
+  wire [REF_LEDGER_CNT_W-1:0] wr_live_next = wr_live_q + {4'd0, wr_aw_live} - {4'd0, wr_b_live};
+  wire [REF_LEDGER_CNT_W-1:0] wr_stale_next = wr_stale_q + {4'd0, wr_aw_stale} - {4'd0, wr_b_stale};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -263,6 +263,7 @@ module tb_ref;
   bit hang_r = 0;
   bit hang_w = 0;
   bit hang_b = 0;
+  bit hang_aw = 0;
   int lat_min = 100;
   int lat_max = 400;
   int stall_pct = 20;
@@ -315,7 +316,7 @@ module tb_ref;
         if (arsize != 3'd5 || arburst != 2'b01 || arid != 0 || arcache != 4'b0011 || arprot != 0)
           fail("AR attributes");
       end
-      awready <= !hang_w && ($urandom_range(99) >= stall_pct);
+      awready <= !hang_w && !hang_aw && ($urandom_range(99) >= stall_pct);
       arready <= $urandom_range(99) >= stall_pct;
 
       // W
@@ -508,6 +509,15 @@ module tb_ref;
     end
   end
 
+  // DECISION RACE MONITOR
+  // Records whether a read abort fell in the cycle of a frame's decision.
+  bit race_on = 0;
+  bit race_landed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && race_on && dut.ref_dec_go && dut.ref_rd_abort) race_landed = 1;
+  end
+
   // REFINE RESPONSES
   typedef struct {
     longint taken;
@@ -657,7 +667,10 @@ module tb_ref;
     end
   endtask
 
-  // Runs one frame from its decision to its last write beat; opens the next frame halfway.
+  // Runs one frame from its decision to its last write beat; opens the next frame halfway
+  // unless hold_next_fs is set. With skip_mc the frame sends no MC or refine request.
+  bit hold_next_fs = 0;
+  bit skip_mc = 0;
 
   task automatic run_frame(cfg_t c, cfg_t next_c, bit fault, output bit use_ref);
     int par;
@@ -669,11 +682,11 @@ module tb_ref;
     cur_use = use_ref;
     for (int y = 0; y < c.height; y++) for (int x = 0; x < c.width; x++) new_pix[y][x] = rand_pix();
     for (int y = 0; y < c.height; y++) begin
-      if (y == c.height / 2)
+      if (y == c.height / 2 && !hold_next_fs)
         fork
           pulse_fs(frame_no + 1, next_c);
         join_none
-      if (use_ref) begin
+      if (use_ref && !skip_mc) begin
         mvx = 2 * $signed($urandom_range(16)) - 16;
         mvy = 2 * $signed($urandom_range(16)) - 16;
         for (int b = 0; b < c.width / 4; b++) begin
@@ -1009,6 +1022,47 @@ module tb_ref;
       expect_use("recovered after write watchdog", use_ref, 1);
     end
 
+    // Write watchdog with an AW held: the AW is accepted after the give-up and its SLVERR
+    // response belongs to the abandoned frame, so it raises no EV_WR_ERR.
+    begin
+      int wr_buf;
+      bit aw_done;
+      ev_before = ev_count;
+      wr_buf = frame_no % 2;
+      aw_done = 0;
+      fork
+        begin
+          repeat (3000) @(negedge clk);
+          hang_aw = 1;
+          wait (ev_count[3] != ev_before[3]);
+          @(negedge clk);
+          if (!awvalid) fail("no AW held at the write watchdog");
+          // Set only now: no AW has been accepted since the hang, so only the held one gets it.
+          wr_err_lo = wr_buf ? c.base_b : c.base_a;
+          wr_err_hi = wr_err_lo + 32'(c.height * c.pitch - 1);
+          repeat (5) @(negedge clk);
+          hang_aw = 0;
+          while (!(awvalid && awready)) @(negedge clk);
+          @(negedge clk);
+          wr_err_lo = 32'hFFFF_FFFF;
+          wr_err_hi = 0;
+          aw_done   = 1;
+        end
+      join_none
+      run_frame(c, c, 0, use_ref);
+      wait (aw_done);
+      repeat (2000) @(negedge clk);
+      if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count with an AW held");
+      if (ev_count[1] != ev_before[1])
+        fail($sformatf(
+             "%0d EV_WR_ERR for the held AW of an abandoned frame", ev_count[1] - ev_before[1]));
+      run_frame(c, c, 0, use_ref);
+      expect_use("after write watchdog with an AW held", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      run_frame(c, c, 0, use_ref);
+      expect_use("recovered after write watchdog with an AW held", use_ref, 1);
+    end
+
     // Read watchdog: R stops in the middle of a fill, then recovers.
     begin
       ev_before = ev_count;
@@ -1029,6 +1083,68 @@ module tb_ref;
       expect_use("after read watchdog", use_ref, 0);
       run_frame(c, c, 0, use_ref);
       expect_use("recovered after read watchdog", use_ref, 1);
+    end
+
+    // Read watchdog expiry in the cycle of the next frame's decision. The frame before sends no
+    // MC request, so its writes complete while its fill still waits for R, and the next frame is
+    // opened so that its decision falls in the expiry cycle. Both buffers are valid until then,
+    // so only the expiry can make the decision restart.
+    begin
+      cfg_t   cw;
+      longint t0;
+      cw = c;
+      cw.rd_wdog = 20000;
+      run_frame(c, cw, 0, use_ref);
+      expect_use("before the decision race", use_ref, 1);
+      skip_mc = 1;
+      hold_next_fs = 1;
+      fork
+        begin
+          wait (ref_fill_valid && ref_fill_word != FillStop && ref_fill_line == 10);
+          hang_r = 1;
+        end
+      join_none
+      run_frame(cw, c, 0, use_ref);
+      expect_use("frame whose reads hang", use_ref, 1);
+      skip_mc = 0;
+      hold_next_fs = 0;
+      ev_before = ev_count;
+      race_landed = 0;
+      race_on = 1;
+      t0 = cycle;
+      // The expiry comes in the cycle in which the counter reaches limit - 1; the frame start
+      // offered now gives its decision two cycles later.
+      while (!(dut.ref_prev_done_q
+          && dut.u_fill.rd_wdog_cnt_q == dut.u_fill.rd_wdog_limit - 16'd3)) begin
+        if (!hang_r || dut.u_fill.fill_giveup_q || cycle - t0 > 30000) begin
+          fail("decision race: watchdog not reached with the writes complete");
+          break;
+        end
+        @(negedge clk);
+      end
+      if (ref_buf_valid != 2'b11) fail("decision race: buffers not valid before the expiry");
+      cfg_bank[frame_no%2] = pack_cfg(c);
+      ing_fs_valid = 1;
+      ing_fs_parity = frame_no[0];
+      @(negedge clk);
+      ing_fs_valid = 0;
+      while (!ref_dec_valid) @(negedge clk);
+      if (ref_dec_use_ref) fail("decision race: use_ref 1 with the read watchdog expired");
+      fork
+        begin
+          wait (ev_count[2] != ev_before[2]);
+          repeat (30) @(negedge clk);
+          hang_r = 0;
+        end
+      join_none
+      run_frame(c, c, 0, use_ref);
+      race_on = 0;
+      if (!race_landed) fail("decision race: the expiry missed the decision cycle");
+      expect_use("read watchdog in the decision cycle", use_ref, 0);
+      if (ev_count[2] - ev_before[2] != 1) fail("EV_RD_WDOG count in the decision race");
+      if (ev_count[5] - ev_before[5] != 1) fail("EV_REF_RESTART count in the decision race");
+      run_frame(c, c, 0, use_ref);
+      expect_use("after the decision race", use_ref, 1);
     end
 
     // Watchdog expiry and SLVERR in a cycle in which the fill decides its next read.
