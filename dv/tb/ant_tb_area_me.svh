@@ -121,6 +121,101 @@ class test_me_full_frame extends test_me_full_width;
   endfunction
 endclass
 
+// RESET DURING A SEARCH
+// Frames 1 and 2 search against a moving texture. The block is reset in the cycle after one of
+// frame 2's refine requests, with the sensor running on. Frame 3 restarts and frames 4 to 7 search
+// again with steps of 16 and 14. The reset follows one of the first refine requests of a tile row,
+// whose search starts once the fill has brought its last reference line.
+class test_me_reset_search extends test_motion;
+  int steps_before[$] = '{16, 16, -16, -14};
+  int steps_after[$] = '{14, 16, -16, 16, 16, -16, -14, 14, 2, 16};
+  int row;  // the reset follows a refine after frame 2's tile row 0 (even seeds) or 1 (odd)
+  int requests;  // refine request cycles of that row before the reset
+
+  function new(ant_env e);
+    super.new(e);
+    row = int'(e.seed % 2);
+    requests = rng.range(1, 3);
+    void'($value$plusargs("RESET_ROW=%d", row));
+    void'($value$plusargs("RESET_REQUESTS=%d", requests));
+  endfunction
+
+  // Returns in the cycle after the given number of refine request cycles, or at frame next's start.
+  task wait_refine(ant_sensor_frame next);
+    longint unsigned count = env.sys.refine_cycles;
+    while (env.sys.refine_cycles - count < longint'(requests) && env.now() < next.start_cycle)
+      env.wait_cycles(1);
+    if (env.sys.refine_cycles - count < longint'(requests))
+      ant_log::error($sformatf("%0d refine cycles after line period %0d, the test waits for %0d",
+                               env.sys.refine_cycles - count, 16 * row + 16, requests));
+  endtask
+
+  virtual task body();
+    ant_sensor_frame f;
+    ant_sensor_frame next;
+    int steps[$];
+    longint unsigned refine_after;
+    longint reset_cycle;
+    int epoch;
+    int checked = 0;
+    int restarted = 0;
+    bit [31:0] status;
+    bit [31:0] done;
+    bit [31:0] restarts;
+
+    steps = {steps_before, steps_after};
+    scene = shift_scene(32'h5e7, steps);
+    setup();
+    send_clean(2);
+    f = frame();
+    send(f);
+    next = frame();
+    send(next);
+    send_clean(steps_after.size() / 2 - 1);
+
+    // Frames 0 and 1 are out and frame 2 is open.
+    wait_period(f, 16 * row + 16);
+    env.apb.read(ANT_REG_STATUS, status);
+    env.apb.read(ANT_REG_CNT_BASE + 12'(4 * ANT_EV_FRAME_DONE), done);
+    env.apb.read(ANT_REG_CNT_BASE + 12'(4 * ANT_EV_REF_RESTART), restarts);
+    if (!status[0] || done[15:0] != 2 || restarts[15:0] != 1)
+      ant_log::error($sformatf(
+          "before the reset: BUSY %0d, %0d frames done, %0d restarted; expected 1, 2, 1",
+          status[0], done[15:0], restarts[15:0]));
+
+    // Frame 2's search of the row is running; the reset follows its request.
+    wait_refine(next);
+    reset_cycle = env.now();
+    epoch = env.sb.epoch;
+    ant_log::info($sformatf(
+        "reset at cycle %0d, line period %0d of frame 2, %0d refine cycles after line period %0d",
+        reset_cycle, (reset_cycle - f.start_cycle) / f.line_period, requests, 16 * row + 16));
+    if (reset_cycle >= f.start_cycle + longint'(cfg.height) * f.line_period)
+      ant_log::error("the reset came after frame 2's last line");
+    env.reset_dut(5);
+    first_access_after_reset();
+    setup();
+    refine_after = env.sys.refine_cycles;
+    env.drain();
+
+    // Frame 0 of the new epoch restarts, and every later one searches.
+    if (env.sb.epoch != epoch + 1) ant_log::error("the scoreboard saw no reset");
+    foreach (env.sb.results[i])
+    if (env.sb.results[i].epoch == epoch + 1) begin
+      checked++;
+      if (env.sb.results[i].restarted) restarted++;
+    end
+    if (checked != steps_after.size() / 2 || restarted != 1)
+      ant_log::error($sformatf("%0d frames after the reset, %0d restarted; expected %0d and 1",
+                               checked, restarted, steps_after.size() / 2));
+    expect_refine(1, refine_after);
+    expect_counter(ANT_EV_FRAME_DONE, steps_after.size() / 2);
+    expect_counter(ANT_EV_REF_RESTART, 1);
+    for (int i = 2; i + 1 < steps_after.size(); i += 2)
+    expect_vector(steps_after[i], steps_after[i+1]);
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_me(string name, ant_env env);
   case (name)
@@ -130,6 +225,10 @@ function automatic ant_test make_test_me(string name, ant_env env);
     end
     "me_full_frame": begin
       test_me_full_frame t = new(env);
+      return t;
+    end
+    "me_reset_search": begin
+      test_me_reset_search t = new(env);
       return t;
     end
     default: return null;
