@@ -142,11 +142,11 @@ Concealment and merge
 Delay line, decision and blend
 ==============================
 
-``ant_me`` holds one tile row so that a tile row's vectors exist before ``ant_tnr`` sees its first line. It forwards line y together with line y+2. The spatial fallback uses a same-color kernel, so line y+1 carries no sample it needs, and line y-2 comes from the two history lines in ``ant_tnr``.
+``ant_me`` holds one tile row so that a tile row's vectors exist before ``ant_tnr`` sees its first line. It forwards line y together with line y+2. The search favours the zero vector: another candidate must beat its SAD by a fixed margin plus a share of that SAD, because on a static noisy scene a search that follows the noise misaligns the reference at every edge. The spatial fallback uses a same-color kernel, so line y+1 carries no sample it needs, and line y-2 comes from the two history lines in ``ant_tnr``.
 
 ``ant_ref`` alone decides, per frame, whether the frame runs with its reference. The decision waits for the previous frame's last write response or its deadline, and goes to ``ant_me`` on a handshake before the frame's first output beat. ``ant_me`` stamps it on every beat of the frame, which brings it to ``ant_tnr`` in step with the pixels without a second handshake.
 
-``ant_tnr`` normalizes the difference to the reference by 1/sigma from a table indexed by the current level, blends with an alpha from a table that never exceeds the recursion cap, and takes a same-color 3x3 kernel over the 5x5 window when the difference exceeds the occlusion threshold or there is no valid reference.
+``ant_tnr`` normalizes the difference to the reference by 1/sigma from a table indexed by the current level, blends with an alpha from a table that never exceeds the recursion cap, and takes a same-color 3x3 kernel over the 5x5 window when the difference exceeds the occlusion threshold or there is no valid reference. The kernel leaves out every neighbour that lies further than a programmable number of sigmas from the centre and divides by the weight it kept, through the merge's table-plus-Newton reciprocal. A linear kernel lost up to 25 dB in a textured moving region, because it averaged the texture away wherever occlusion sent pixels to the spatial path. Taps outside the frame are reflected about the pixel, in the denoiser as in the defect detector, so a pixel is never its own neighbour.
 
 Reference
 =========

@@ -406,9 +406,9 @@ Three items of the plan have no cover point, because the ports and unit interfac
 Running
 -------
 
-``make test`` builds the simulation into ``build/sim`` and runs every test of ``dv/tests/tests.txt`` and then of each ``dv/tests/area_*.txt`` on its seeds, two at a time, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
+``make test`` builds the simulation into ``build/sim``, with the checker of every unit bound (``UNIT_CHECKED``), and runs every test of ``dv/tests/tests.txt`` and then of each ``dv/tests/area_*.txt`` on its seeds, one per core, with ``+verilator+rand+reset+2``. It prints one line per run and ends with ``N passed, M failed``. The target fails when a test fails that ``dv/tests/known_failing.txt`` does not list. A known failing test still runs and is reported with its reason.
 
-The build takes about two minutes. The suite took 3 minutes 4 seconds on two cores (55 runs), of which ``throughput_4k`` alone takes about a minute. It is listed first so that it overlaps the short tests. ``ANT_F`` and ``RTL_INC`` point the build at another copy of the RTL and its include files.
+``throughput_4k`` is listed first so that it overlaps the short tests. ``ANT_F`` and ``RTL_INC`` point the build at another copy of the RTL and its include files.
 
 One test is run by hand with::
 
@@ -424,135 +424,73 @@ Full frame
 Denoising figures
 ~~~~~~~~~~~~~~~~~
 
-``make psnr`` writes the two sequences of ``make psnr-scenes`` (static and moving, 128 x 64, eight frames), runs ``denoise_psnr`` on each and then ``dv/accuracy/psnr.py``. The test reads ``scene.txt``, sets the frame-level registers from it and plays the exposure files as the sensor, with random stagger and the usual output and DRAM stalls. Every output beat is still checked against the model. The test writes per frame the merged input, computed by the model's concealment, correction and merge stages on the aligned frames the model keeps, and the block's output as received. The target fails only if the test fails or ``psnr.py`` cannot read the results. A missed PSNR target is printed as a figure.
+``make psnr`` writes the four sequences of ``make psnr-scenes`` (a textured and a smooth static scene, a block moving over a textured background, and one entering through the top and left frame edges at up to 16 pixels per frame, each 128 x 64 and eight frames), runs ``denoise_psnr`` on each and then ``dv/accuracy/psnr.py``. The test reads ``scene.txt``, sets the frame-level registers from it and plays the exposure files as the sensor, with random stagger and the usual output and DRAM stalls. Every output beat is still checked against the model. The test writes per frame the merged input, computed by the model's concealment, correction and merge stages on the aligned frames the model keeps, and the block's output as received. The target fails only if the test fails or ``psnr.py`` cannot read the results. A missed PSNR target is printed as a figure.
 
 The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) and ``noise_b`` (b):
 
 - Noise table: every entry of both banks is {b, a}, with gain index 0 on every exposure.
 - Sigma entry i is 65536 / sigma at the merged level p = decompand(1024 i + 512), the middle of the entry's companded range. Sigma is that of the merge's weighted mean at level L = p / 2^F. Exposure e has variance v_e = R_e^2 (a (L / R_e) / 256 + b) and weight w_e = ro_e / v_e, with ro_e the roll-off (1 up to the knee, linear to 0 at saturation, at least FLOOR / 32768 for the shortest exposure). Then sigma = 2^F sqrt(sum(w_e^2 v_e)) / sum(w_e).
-- nd then counts sixteenths of sigma, and alpha entry i serves a difference of i / 4 sigma. Alpha is 240 (so CAP decides) up to 2 sigma, falls linearly to 0 at 3 sigma and stays 0 above.
+- nd then counts sixteenths of sigma, and alpha entry i serves a difference of i / 4 sigma. Alpha is 240 (so CAP decides) up to 3 sigma, falls linearly to 0 at 5 sigma and stays 0 above. ``+ALPHA_FULL`` and ``+ALPHA_ZERO`` move both points, in quarter sigma.
 
-``make psnr`` sets TNR_OCC to 1023 through its default ``PSNR_ARGS=+OCC=1023``, so that occlusion is left to the alpha table, which falls to zero at 3 sigma. Every other denoiser register keeps its reset value (CAP 0xC0, spatial weights 4, 2, 1 with shift 4). ``PSNR_ARGS`` passes ``+OCC=n``, ``+CAP=n`` or ``+SPATIAL=hex`` (the TNR_SPATIAL word) to the test, and ``PSNR_ARGS=`` runs it at the reset values.
+``make psnr`` runs with ``PSNR_ARGS`` empty, so apart from the tables every register the test does not need for the scene keeps its reset value, CTRL's ME_EN, GHOST_EN and DPCD_EN included. The model writes which pixels took the spatial path (``+PATH_DIR``), and ``psnr.py`` counts them in the moving region and fails a moving sequence in which none did. For exploration ``PSNR_ARGS`` passes ``+OCC``, ``+CAP``, ``+SPATIAL``, ``+EDGE``, ``+ZERO``, ``+ME_EN``, ``+DPCD_EN`` and ``+GHOST_EN`` to the test.
 
 Results
 -------
 
-The suite was run with every unit of the main path in place (ingress with its rule for a lost exposure-2 frame start at small stagger, concealment and defect correction, merge with the ghost test, delay line, denoiser, reference engine and registers), on the seeds of ``dv/tests/tests.txt``. The RTL was the committed tree, exported with ``git archive`` and built through ``ANT_F`` and ``RTL_INC``, because the motion estimator was being reworked in the working tree.
+The figures below come from one run of ``.ci/run`` on a clean clone, with an empty HOME, of the tree that had every change of the denoiser, the search, the defect detector, the ingress and the registers merged. Later changes to ``ant_ref`` (a write accepted during a give-up counted as stale, a read abort taken into the decision of its cycle) and two new tests were checked by the ``ant_ref`` unit testbench, six reference tests and the reference proofs, not by a second run of the whole list.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 30 70
 
-   * - Runs
+   * - Step
      - Result
-     - Note
-   * - 55 of 55
-     - pass
-     - Every beat, reference word and event counter matches the model
-   * - 60 of 60, with the motion tests
-     - pass
-     - Working tree with the motion search in ``rtl/me``, built with ``make sim``
+   * - ``make test``
+     - 78 of 78 runs pass with every unit checker bound, none listed as known failing
+   * - ``make test-macros``
+     - 4 of 4 runs pass through the macro models
+   * - ``make unit``
+     - 9 of 9 runs pass
+   * - ``make psnr``
+     - see Denoising below
 
-``repair_lost_sof_e2`` and ``random_faults`` seed 1 failed before, because the model kept no slot count when a lost exposure-2 frame start at s1 below 8 filled the pool. Both pass with the current ingress rule and model, so ``dv/tests/known_failing.txt`` is empty.
+The checks of the new tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78. ``tnr_texture_kept`` fails on a copy of the denoiser with the old linear kernel (4,096 of 4,096 pixels changed in each of three frames). ``fault_recovery`` seeds 2 and 3 failed while ``ant_ing`` lacked the measured tail period and the moved frame start of the ingress specification, and pass with them. ``me_reset_search`` resets the block while frame 2 is searched, a few cycles after a refine request, and checks the restart and the vectors after it.
 
-The motion tests were added with the motion search and run with the whole suite on the working tree of that time, three runs at a time, in 4 minutes 27 seconds. On seed 1 every vector the tests require reached the denoiser, refine requests were seen in ``motion_global`` and ``motion_object``, and none while the restarted frame of ``motion_scene_cut`` passed. To show that they can fail, we built a copy of the model whose search returns the coarse winner without the refine. All three motion tests then fail on seed 1 with mismatching beats from frame 1 on (75 to 2,276 per frame), and only the restarted frame 3 of ``motion_scene_cut`` still matches.
+Throughput and full frame
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The merge tests reach the cases they aim at. In ``ghost_crc_long`` the concealed long exposure sits at about 1,961 codes on both lines, while the intact exposures give about 250 on line 10 and 3,745 on line 21. The model's merge stays within 2% of the concealment error from the intact value, where the bound is 10%. In ``ghost_motion`` the ghost test changes 368 pixels of every frame in the model. ``merge_knee_ramp`` puts 1,457 to 3,095 pixels of every enabled exposure between knee and saturation, and the model never sets a ghost on the ramp, in line with the merge specification.
+``me_full_width`` runs W = 3840 at the 4,259-cycle line period, three exposures at full occupancy with a stagger of 16 and 16 lines, three frames of 64 lines, random motion up to 16 pixels, the ghost test, static and dynamic defect correction, and read latency from 100 to 400 cycles with R gaps and AWREADY stalls. It passes with the drop, pool-full and frame-drop counters at zero, and the vector-time assertion of ``ant_me`` saw every tile row's vectors within one line period of its last line (3,893 cycles at most).
 
-The merge's roll-off span with the subtraction turned into an addition passed every earlier test. We built it from a copy of the RTL, and ``merge_knee_ramp`` fails on it with seeds 1 and 2, on every frame.
-
-The defect tests see the corrections they aim at. On seed 1 the block and the model count 68 beats with a dynamic correction in ``dpc_dynamic_clusters``, 46 static and 13 dynamic in ``dpc_static_map``, and 160 static and 95 dynamic in ``dpc_random``.
-
-To show that the checks can fail, we built a copy of the testbench in which the scoreboard flips bit 0 of the first expected pixel of every frame and of the first expected reference word of every frame, and expects one more EV_FRAME_DONE than the model. All 39 runs of the suite as it was then failed, and every run reported all three mismatches. This was not repeated for the defect, interrupt and throughput tests, which use the same scoreboard and counter check. The port checker fired on a stub top whose ``pready`` followed ``rst_n`` without the reset synchronizer.
-
-Throughput
-~~~~~~~~~~
-
-``throughput_4k`` seed 1 sends 276,480 input beats in 795,275 cycles from the first frame start (800,562 cycles in all). The DRAM held 16 read bursts outstanding at its peak, and the output sink was stalled for 70,725 cycles in long stalls. Both frames match the model, and the drop, pool-full and missing-line counters are zero. The run takes 38 seconds of wall time alone on the build host and about 60 seconds inside the suite. We measured it with::
-
-  build/sim/obj/Vant_tb_top +TEST=throughput_4k +SEED=1 +verilator+seed+1 +verilator+rand+reset+2
-
-Faults, edge defects and full width
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The tests below were run on the tree merged from main on the last day, with the reflected edge rule in ``ant_dpc`` and in the model, one run at a time next to the full-frame run. The host was shared and heavily loaded, so the wall times are long and vary.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 12 12 50
-
-   * - Run
-     - Result
-     - Wall time
-     - Note
-   * - fault_slverr_me_row 1
-     - pass
-     - 10 to 87 s
-     - RD_ERR 1, two error beats, 160 refine cycles in frame 1, no AR offered after the error beat
-   * - fault_decerr_me_row 1
-     - pass
-     - 11 to 96 s
-     - RD_ERR 1, two error beats, 80 refine cycles in frame 2
-   * - fault_recovery 1
-     - pass
-     - 45 to 243 s
-     - 21 episodes, 41 frames, every next frame restarted except after the lost exposure-0 frame start, where it keeps its reference
-   * - fault_recovery 2, 3
-     - fail, listed
-     - 25 s, 38 s
-     - The frame with a lost line differs from the model, see below
-   * - dpc_edge_pairs 1, 2
-     - pass
-     - 9 s, 8 s
-     - The model corrects 28 of 28 defect pixels in every frame, 78 beats with a dynamic correction in block and model
-   * - me_full_width 1
-     - pass
-     - 242 s
-     - 1,461,170 cycles, output stalled 140,073 cycles in long stalls, 16 reads queued at the peak, vectors (2, -2) and (2, -4) seen, 258 static and 2,003 dynamic correction beats
-
-``fault_recovery`` seeds 2 and 3 passed on the tree before the last merge and fail after it, in the episode with a lost line. In seed 2 exposure 2 loses line 10 at a stagger of 14 and 14 lines, after exposure 0's last line. In seed 3 exposure 0 loses line 14 at s1 = 14, in the period of exposure 1's frame start. These are the two cases of the measured tail period and the moved frame start that the ingress specification added, which the model follows and ``ant_ing`` does not have yet. Built against the model from before that change, the same RTL passes both seeds. The test stays in the list and in ``dv/tests/known_failing.txt``.
-
-The checks of these tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78, and ``me_full_width`` failed from line 1 of frame 0 on. With both DPC enables off that tree passed ``me_full_width``, so the defect detector was the only difference. ``fault_recovery`` failed twice on our own mistakes: once when the model was told about the response stop after the frame had left, so it expected the next frame to keep its reference, and once when the stop began between the AW and the W beats of the last burst, so no deadline passed and the B_DEADLINE check fired. An earlier build of ``me_full_width`` with four frames passed in 596 s on the loaded host.
-
-``make full-frame`` ran once on seed 1, on the tree before the last two merges from main. Block and model then had neither the edge rule of the defect detector, the zero-vector margin of the search nor the edge-preserving spatial kernel, and the model did not yet have the new ingress rule. Frame 0 restarted and frames 1 and 2 ran with a reference, moving by (2, -2) and (2, -4). Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop, pool-full and missing-line counters stayed at zero. The three frames took 28,244,857 cycles from the first frame start, with the output stalled for 3,052,073 cycles in long stalls and 16 reads queued at the peak. The run took 5,464 s of wall time (2,519 s of CPU) and 1.4 GB. An earlier start was stopped after 20 minutes because its log was still buffered, and the progress lines are flushed since.
+``make full-frame`` ran once on seed 1, on a tree of the same day before the edge rule of the defect detector, the zero-vector margin and the edge-preserving kernel were merged. Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop counters stayed at zero. The three frames took 28,244,857 cycles and 5,464 s of wall time on a loaded host. It has not been run on the final tree.
 
 Denoising
 ~~~~~~~~~
 
-``make psnr`` on the default sequences, with the tables derived as above:
+``make psnr`` at the reset values, in the run above:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 35 35
 
-   * - Settings
-     - Static gain, frame 7
-     - Moving region difference
-     - Targets
-   * - ``PSNR_ARGS=`` (reset values, OCC 48, spatial 4, 2, 1 >> 4)
-     - -5.75 dB
-     - -25.48 dB
-     - both missed
-   * - ``make psnr`` default, ``PSNR_ARGS=+OCC=1023`` (no spatial fallback after frame 0)
-     - +4.25 dB
-     - -0.01 dB
-     - both met
-   * - ``PSNR_ARGS=+SPATIAL=04000010`` (identity kernel)
-     - +4.24 dB
-     - -0.02 dB
-     - both met
+   * - Sequence
+     - Result
+     - Target
+   * - static (textured)
+     - +3.33 dB at frame 7
+     - at least +4 dB, missed
+   * - static_smooth
+     - +3.62 dB at frame 7
+     - at least +4 dB, missed
+   * - moving
+     - -0.00 dB in the moving region, 580 of 2,408 moving-region pixels on the spatial path
+     - within 0.5 dB, met
+   * - moving_fast
+     - -0.00 dB in the moving region, 2,406 of 3,328 on the spatial path
+     - within 0.5 dB, met
 
-Targets are at least +4 dB and at least -0.5 dB. With the reset settings the spatial path decides the result. Frame 0 has no reference and is filtered spatially everywhere, and the 3 x 3 same-color kernel blurs the sequence's ramp, stripes and flat patches by more than the noise it removes (merged error 3,980 rms, spatial 9,860 rms on the merged scale). At the edges of the patches the blurred reference then stays more than 3 sigma away from the current pixel, so those pixels take the spatial path again in every frame. In frame 7 they are 5% of the pixels and 91% of the squared error, while the blended pixels gain 3.9 dB. In the moving region every occluded pixel is filtered spatially, and the texture of the moving block is lost. Where the spatial path is not taken, the recursion meets both targets.
+The old loss of 25.48 dB in the moving region was the linear kernel itself, not a defect of the window or the flow. A separate NumPy version of the old rules reproduced the block's output on every frame, and the same kernel on the noise-free truth gives the same loss, because the moving block's same-color neighbours differ by up to 1,000 to 1. The edge-preserving kernel leaves such neighbours out. The old static gain of 4.25 dB was set by the alpha table, which fell from 240 at 2 sigma to 0 at 3 sigma while the sigma of the noise model read 14 to 26% low on the bright columns. The table now stays full to 3 sigma. An 8-frame mean of the static sequence gains 9.36 dB and a recursion at the cap of 192 about 8.1 dB.
 
-Not done yet:
-
-- ``c_slverr_mid_tile_row_motion`` was not hit in the coverage run, which predates ``fault_slverr_me_row`` (see Coverage).
-- The motion search's vectors are compared only through the output pixels and reference writes, not one by one.
-- ``denoise_psnr`` is not in ``dv/tests/tests.txt``, because it needs the sequences of ``make psnr-scenes``. It runs under ``make psnr``.
-- ``make full-frame`` has run once, on seed 1 and on the tree before the last two merges from main. It is not part of ``make test``.
-- ``fault_recovery`` runs with DPCD_EN off and at 64 or 128 pixels, and draws each fault once per seed.
-- Each test runs one to four seeds.
-- ``tables_reset`` shows that the sigma and alpha tables read as zero after reset, since random initial state would otherwise differ from the model. No test reads a table bank while it is written, because that output is undefined.
+With dynamic defect detection off (``PSNR_ARGS=+DPCD_EN=0``), on the denoiser's own tree before the defect detector's edge rule was merged and with the present reset values passed as arguments, the sequences gave +4.94 dB and +5.68 dB static gain, +6.40 dB and -0.43 dB in the moving regions. So the detector, on at reset, costs the static scenes more than a dB. We have not found why.
 
 Coverage
 --------
