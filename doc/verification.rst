@@ -495,9 +495,9 @@ With dynamic defect detection off (``PSNR_ARGS=+DPCD_EN=0``), on the denoiser's 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with line and user coverage, runs every test and seed of the list and merges the data. Only files under ``rtl/`` count toward lines and branches. A line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. The target fails when any of ``ing``, ``dpc``, ``mrg``, ``me``, ``tnr``, ``ref`` and ``csr`` is below 90% of its own lines or branches, when a cover point is never hit and the ``[cover]`` section of ``dv/coverage_waivers.txt`` gives no reason for it, and when that file lacks its ``[lines]`` or ``[cover]`` section or has a line the report cannot read. Line exclusions go in the ``[lines]`` section with a reason. There are none, and no cover point is waived.
+``make coverage`` builds the top-level testbench with line and user coverage, runs every test and seed of the list and merges the data. Only files under ``rtl/`` count toward lines and branches. A line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. The target fails when any of ``ing``, ``dpc``, ``mrg``, ``me``, ``tnr``, ``ref`` and ``csr`` is below 90% of its own lines or branches, when a cover point is never hit and the ``[cover]`` section of ``dv/coverage_waivers.txt`` gives no reason for it, and when that file lacks its ``[lines]`` or ``[cover]`` section or has a line the report cannot read. Line exclusions go in the ``[lines]`` section with a reason.
 
-We ran the list once with ``COV_JOBS=3`` on the tree that merged the new denoiser, the zero-vector margin and the register changes (65 runs, 1,405 s of run time). ``reject_sof_late_e1`` was added after that run for two cover holes. Its data file was made by the same coverage build and merged with the others through the report steps of the target, because a second run of the whole list did not fit.
+The figures come from the ``.ci/run`` of the Results section (78 runs, 456 s of run time on 8 cores). That run failed on ``rtl/common``, whose RAM wrappers now hold constant functions that pick a macro at elaboration. Verilator counts their lines but never runs them, so they are excluded in the ``[lines]`` section with that reason, and the report was repeated on the same data.
 
 .. list-table::
    :header-rows: 1
@@ -507,23 +507,23 @@ We ran the list once with ``COV_JOBS=3`` on the tree that merged the new denoise
      - Lines
      - Branches
    * - ``rtl/ing``
-     - 96.6% (85/88)
-     - 97.9% (139/142)
+     - 97.8% (88/90)
+     - 97.9% (190/194)
    * - ``rtl/dpc``
-     - 100.0% (88/88)
-     - 100.0% (160/160)
+     - 100.0% (101/101)
+     - 100.0% (148/148)
    * - ``rtl/mrg``
-     - 100.0% (116/116)
-     - 98.8% (257/260)
+     - 100.0% (113/113)
+     - 98.9% (259/262)
    * - ``rtl/me``
      - 98.4% (179/182)
-     - 99.2% (240/242)
+     - 99.6% (241/242)
    * - ``rtl/tnr``
      - 100.0% (84/84)
      - 98.9% (89/90)
    * - ``rtl/ref``
      - 100.0% (121/121)
-     - 98.0% (241/246)
+     - 99.2% (244/246)
    * - ``rtl/csr``
      - 100.0% (124/124)
      - 100.0% (66/66)
@@ -531,18 +531,20 @@ We ran the list once with ``COV_JOBS=3`` on the tree that merged the new denoise
      - 100.0% (27/27)
      - 100.0% (118/118)
    * - Total
-     - 99.3% (824/830)
-     - 98.9% (1310/1324)
+     - 99.4% (837/842)
+     - 99.2% (1355/1366)
 
-``ant_csr`` was at 78.1% of lines before. Its reset bundle is now built from the write map in constants, so no function is left that only the compiler evaluates, and ``csr_access`` and ``csr_map_limit`` reach STATUS, CNT_CLEAR, the error cases and a full defect map.
-
-69 of the 70 cover points were hit. ``c_slverr_mid_tile_row_motion`` was not, because the list of that run had no read error with ME_EN set. ``fault_slverr_me_row`` aims at it and joined the list after the run, so it has not been measured under coverage. The point is not waived, and ``make coverage`` fails on it until a run shows it hit. ``reject_sof_late_e1`` hits ``c_sof_reject`` and ``c_line_without_tlast_e0``, which the 65 runs had missed.
-
-Seven runs failed in that run, and their coverage still counts: ``dpc_dynamic_clusters``, ``dpc_static_map`` and ``dpc_random`` (three seeds) mismatch the model, whose defect detection now ranks the distinct reflected neighbours while ``rtl/dpc`` has not changed since, and both seeds of ``csr_access`` fail on one read each (a frame-level write with ``paddr[1:0]`` not zero to DPC_CTRL, which the model drops).
+72 of the 73 cover points were hit, ``c_slverr_mid_tile_row_motion`` among them through ``fault_slverr_me_row``. ``c_balance2_saturates`` was not, because no test drives exposure 2's line balance to +63, and it is listed in the ``[cover]`` section with that reason.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. The table was committed before any run, and later draws only added rows. Each row names the test that kills it, found by running the suite against the mutant. ``make mutants`` applies each row to a copy of the committed tree and runs that test. A build error or a wall-clock time-out never counts as a kill.
+``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. Each draw was committed before any run of its rows, and later draws only add rows. Each row names the test that kills it, found by running the suite against the mutant. ``make mutants`` applies each row to a copy of the committed tree and runs that test. A build error or a wall-clock time-out never counts as a kill.
 
-Six rows are not killed by a test. M03 and M13 widen a zero extension whose extra bits the assignment drops, and eqy proves both equivalent to the original unit. M01 and M17 change reset values that the logic overwrites before it reads them, and they are waived with that reason. M06 and M27 survive every test and are listed as known survivors, which the run reports without failing. M06 changes a condition on exposure 0's flat roll-off level that never holds in the block, but eqy on ``ant_mrg_setup`` alone leaves its ratio inputs free. M27 changes the saturation of the exposure-1 and exposure-2 line balance at +63, which no test reaches.
+The table holds 34 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), M13 left with the linear kernel of ``ant_tnr``, and M23, M24, M26 and M27 left when the ingress line classification moved into new files. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. ``ing_balance_saturate`` now drives the balance to its +63 saturation, and a copy with M27's change made in the new balance module fails it. It also kills M39.
+
+Five rows are not killed by a test:
+
+- M03 widens a zero extension whose extra bits the assignment drops, and eqy proves it equivalent to the original unit.
+- M01 and M17 change reset values that the logic overwrites before it reads them, and are waived with that reason.
+- M33 (the reset value of a binning stage's valid in ``ant_me_bin``) and M38 (the reset value of the ingress frame parity) are listed as known survivors. Each changes a value that is overwritten before any output can show it, M33 because every frame after a reset restarts without a search and later frames rebin every row they read, M38 because the parity is loaded at every frame open and read only with valid data. eqy on the module alone sees the difference, and no top-level test can, ``me_reset_search`` included.
