@@ -83,7 +83,7 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Line and branch coverage | 99.4% of lines and 99.2% of branches over 78 runs, every unit at 97.8% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason (the run itself failed on them, and the report was repeated on its data with the exclusion) | 90% per unit | `make coverage` |
 | Cover points | 72 of 73 hit, the five corner cases of the requirements among them; `c_balance2_saturates` is listed with its reason | all hit or listed | `make coverage` |
 | Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven unbounded, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47, the fill-stop beat to depth 16, four cover tasks reached (the depth-47 task also on the final tree, 998 s) | all proven | `make formal` |
-| Mutants | @MUT@ | all killed, at most two waived | `make mutants` |
+| Mutants | 34 rows on the final tree: 29 killed by their test, M03 proved equivalent with eqy, M01 and M17 waived with a reason, M33 and M38 listed as known survivors (reset values that no output shows) | all killed, at most two waived | `make mutants` (run on a rebuild of the final tree after the CI run, whose own mutant step predates the tests of M37 to M40) |
 
 ### Synthesis and timing
 
