@@ -6,7 +6,7 @@ The register block (``ant_csr``) is an AMBA 3 APB subordinate with a 12-bit byte
 APB access
 ----------
 
-- The block answers with zero wait states. ``pready`` is low while the block is in reset and high at every other time.
+- The block answers with zero wait states. ``pready`` is low while the block is in reset and in the first cycle after ``rst_n`` rises, and high at every other time.
 - A transfer is a setup cycle (``psel`` high, ``penable`` low) followed by one access cycle (``psel`` and ``penable`` high). ``paddr``, ``pwrite`` and ``pwdata`` must hold from the setup cycle to the end of the access cycle.
 - ``paddr[1:0]`` is ignored. Every access moves a whole word.
 - A write takes effect at the clock edge that ends the access cycle. A read returns the register as it is during the access cycle, so an event or a frame start in that same cycle is not yet seen.

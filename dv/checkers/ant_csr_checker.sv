@@ -87,17 +87,17 @@ module ant_csr_checker (
   // verilog_format: off
 
   // APB PROTOCOL
-  always @(*) begin
-    if (!rst_n) begin
-      a_pready_low_in_reset : assert (!pready);
-    end
-  end
+  // pready is a flop with an asynchronous reset, so it is checked at the edges of a reset
+  // that has lasted one cycle, when the flop has been cleared whatever its power-on value.
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk) past_valid <= 1'b1;
 
   a_pready_clocked_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) past_valid && !rst_n && !$past(rst_n) |-> !pready);
 
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
 
   a_enable_needs_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);

@@ -73,12 +73,13 @@ class ant_test;
       ant_log::error($sformatf("event counter %0d is %0d, expected %0d", ev, v[15:0], value));
   endtask
 
-  // The ID read is set up while the block is still in reset and must end in its first cycle.
+  // The ID read is set up while the block is still in reset and must end in the first cycle
+  // with pready high, one cycle after the internal reset is released.
   task first_access_after_reset();
     bit [31:0] v;
     env.apb.read(ANT_REG_ID, v);
     if (v != ANT_ID_VALUE) ant_log::error($sformatf("ID read %08h after reset", v));
-    if (env.apb.last_done != env.release_cycle + 3)
+    if (env.apb.last_done != env.release_cycle + 4)
       ant_log::error($sformatf("first APB access after reset ended in cycle %0d, reset released at %0d",
                                env.apb.last_done, env.release_cycle));
   endtask

@@ -5,7 +5,10 @@ module ant_reset_sync (
     output wire rst_out_n
 );
 
+  // The second stage is the block's asynchronous reset and the data of nothing but its own chain.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin

@@ -177,12 +177,22 @@ module ant_csr (
   assign apb_tbl_reject = apb_sel_q[ANT_CSR_SEL_TBL_DATA] & (tbl_sel_q == TBL_SEL_NONE);
   assign apb_error = apb_unmapped | (pwrite & (apb_read_only | apb_map_reject | apb_tbl_reject));
 
-  // Flops below are held by the asynchronous reset, so pready need not gate these enables.
-  assign apb_write = apb_access & pwrite & ~apb_error;
-  assign apb_read = apb_access & ~pwrite & ~apb_error;
+  // pready comes from its own flop one edge after reset, so no APB output hangs on the reset net.
+  reg csr_ready_q;
 
-  assign pready = rst_n;
-  assign pslverr = apb_access & apb_error & rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ready_q <= 1'b0;
+    end else begin
+      csr_ready_q <= 1'b1;
+    end
+  end
+
+  assign apb_write = apb_access & pwrite & ~apb_error & csr_ready_q;
+  assign apb_read = apb_access & ~pwrite & ~apb_error & csr_ready_q;
+
+  assign pready = csr_ready_q;
+  assign pslverr = apb_access & apb_error & csr_ready_q;
 
   // FRAME-LEVEL CONFIGURATION
   wire [31:0] cfg_rdata;
@@ -308,6 +318,6 @@ module ant_csr (
     end
   end
 
-  assign prdata = (apb_read & rst_n) ? read_word : 32'd0;
+  assign prdata = apb_read ? read_word : 32'd0;
 
 endmodule
