@@ -209,27 +209,52 @@ module ant_me_search (
       .bin_out_data (cur_out_data)
   );
 
+  // FILL STREAM REGISTER
+  // The fill arrives straight from the reference unit's flops, which have a
+  // large fanout, so every field is registered here before any logic of ours.
+  // The last-word flag is taken against the width of the arrival cycle.
+  reg fill_valid_q;
+  reg fill_last_q;
+  reg [ANT_Y_W-1:0] fill_line_q;
+  reg [ANT_BAND_ADDR_W-1:0] fill_word_q;
+  reg [ANT_AXI_DATA_W-1:0] fill_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= ref_fill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ref_fill_valid) begin
+      fill_last_q <= (ref_fill_word == in_width_q[ANT_X_W-1:4] - 1'b1);
+      fill_line_q <= ref_fill_line;
+      fill_word_q <= ref_fill_word;
+      fill_data_q <= ref_fill_data;
+    end
+  end
+
   // REFERENCE BINNING
   wire fill_take;
   wire fill_stop;
   wire [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens;
-  wire fill_last;
   wire ref_out_valid;
   wire [ANT_ME_BCOL_W-1:0] ref_out_row;
   wire [ANT_ME_TILE_W-1:0] ref_out_word;
   wire ref_out_last;
   wire [ANT_ME_BWORD_W-1:0] ref_out_data;
 
-  assign fill_take = ref_fill_valid && (ref_fill_word != ANT_ME_FILL_STOP);
-  assign fill_stop = ref_fill_valid && (ref_fill_word == ANT_ME_FILL_STOP);
-  assign fill_last = (ref_fill_word == in_width_q[ANT_X_W-1:4] - 1'b1);
+  assign fill_take = fill_valid_q && (fill_word_q != ANT_ME_FILL_STOP);
+  assign fill_stop = fill_valid_q && (fill_word_q == ANT_ME_FILL_STOP);
 
   genvar green_index;
   generate
     for (green_index = 0; green_index < ANT_ME_GREENS; green_index = green_index + 1) begin : g_fill
-      assign fill_greens[green_index*ANT_CPIX_W+:ANT_CPIX_W] = ref_fill_line[0]
-          ? ref_fill_data[(2*green_index)*ANT_CPIX_W+:ANT_CPIX_W]
-          : ref_fill_data[(2*green_index+1)*ANT_CPIX_W+:ANT_CPIX_W];
+      assign fill_greens[green_index*ANT_CPIX_W+:ANT_CPIX_W] = fill_line_q[0]
+          ? fill_data_q[(2*green_index)*ANT_CPIX_W+:ANT_CPIX_W]
+          : fill_data_q[(2*green_index+1)*ANT_CPIX_W+:ANT_CPIX_W];
     end
   endgenerate
 
@@ -237,9 +262,9 @@ module ant_me_search (
       .clk          (clk),
       .rst_n        (rst_n),
       .bin_in_valid (fill_take),
-      .bin_in_line  (ref_fill_line),
-      .bin_in_word  (ref_fill_word),
-      .bin_in_last  (fill_last),
+      .bin_in_line  (fill_line_q),
+      .bin_in_word  (fill_word_q),
+      .bin_in_last  (fill_last_q),
       .bin_in_green (fill_greens),
       .bin_out_valid(ref_out_valid),
       .bin_out_row  (ref_out_row),
