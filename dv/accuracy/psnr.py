@@ -33,17 +33,32 @@ with H lines of W characters, '1' where the pixel took the spatial path
 spatial path is reported, and a sequence where none took it fails, because
 then the occlusion fallback was never exercised.
 
-The last line reads "N passed, M failed"; the exit status is 1 on any failure
-or missing file.
+A check listed in the known-miss file under this sequence's name is reported
+as "KNOWN MISS" when it fails and counted neither as passed nor as failed. A
+listed check that passes is reported as a stale listing and counted as failed,
+so the entry has to be removed once the target is met. Every other check
+counts as usual. The file has one line per sequence and check:
+
+  SEQUENCE CHECK BEST REASON...
+
+with CHECK one of static-gain, moving-region and spatial-path, BEST the best
+figure reached (for example +3.33dB) and the rest of the line the reason.
+
+The last lines read "K known misses" and "N passed, M failed"; the exit status
+is 1 on any counted failure or missing file.
 
 options:
   --results DIR      folder with the testbench's frames (default SCENE_DIR)
   --frame N          frame for the static gain (default 7, the eighth frame)
   --paths DIR        folder with the path maps (default the results folder)
+  --known FILE       known-miss list (default none)
+  --name NAME        sequence name in that list (default the last part of
+                     SCENE_DIR)
 """
 
 STATIC_GAIN_DB = 4.0
 MOVING_LOSS_DB = 0.5
+CHECKS = ("static-gain", "moving-region", "spatial-path")
 
 
 def parse():
@@ -53,6 +68,8 @@ def parse():
     parser.add_argument("--results")
     parser.add_argument("--frame", type=int, default=7)
     parser.add_argument("--paths")
+    parser.add_argument("--known")
+    parser.add_argument("--name")
     args = parser.parse_args()
     if args.help or args.scene is None:
         print(USAGE, end="")
@@ -68,6 +85,20 @@ def read_settings(folder):
             if len(words) == 2:
                 settings[words[0]] = words[1]
     return settings
+
+
+def read_known(name, sequence):
+    known = {}
+    with open(name) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if len(words) < 4 or words[1] not in CHECKS:
+                raise ValueError(f"{name} line {number} is not SEQUENCE CHECK BEST REASON")
+            if words[0] == sequence:
+                known[words[1]] = (words[2], " ".join(words[3:]))
+    return known
 
 
 def read_frame(folder, stem, height, width):
@@ -101,13 +132,35 @@ def psnr(peak, error_sum, count):
     return float("inf") if mse == 0 else 10.0 * np.log10(peak * peak / mse)
 
 
+class Tally:
+    def __init__(self, known):
+        self.known = known
+        self.passed = 0
+        self.failed = 0
+        self.misses = 0
+
+    def report(self, check, ok, text):
+        if check in self.known:
+            best, reason = self.known[check]
+            if ok:
+                print(f"FAIL stale known miss, the listed check now passes: {text}")
+                self.failed += 1
+            else:
+                print(f"KNOWN MISS {text} (best {best}, {reason})")
+                self.misses += 1
+            return
+        print(f"{'PASS' if ok else 'FAIL'} {text}")
+        self.passed += ok
+        self.failed += not ok
+
+
 def main():
     args = parse()
     results_dir = args.results or args.scene
-    passed = 0
-    failed = 0
+    sequence = args.name or os.path.basename(os.path.normpath(args.scene))
 
     try:
+        known = read_known(args.known, sequence) if args.known else {}
         settings = read_settings(args.scene)
         kind = settings["kind"]
         width = int(settings["width"])
@@ -123,11 +176,12 @@ def main():
             masks = [np.load(os.path.join(args.scene, f"mask_{n:03d}.npy")).astype(bool) for n in range(frames)]
             path_dir = args.paths or results_dir
             paths = [read_path(path_dir, n, height, width) for n in range(frames)]
-    except (OSError, KeyError, ValueError) as problem:
+    except (OSError, EOFError, KeyError, ValueError) as problem:
         print(f"cannot read the sequence: {problem}")
         print("0 passed, 1 failed")
         return 1
 
+    tally = Tally(known)
     peak = max(float(t.max()) for t in truth)
     print(f"{kind} sequence, {width}x{height}, {frames} frames, peak {peak:.0f}")
     print("frame  merged dB  output dB  gain dB")
@@ -141,18 +195,15 @@ def main():
     if kind == "static":
         n = args.frame
         if n >= frames:
-            print(f"FAIL static gain: frame {n} is not in the sequence")
-            failed += 1
+            tally.report("static-gain", False, f"static gain: frame {n} is not in the sequence")
         else:
             size = truth[n].size
             before = psnr(peak, float(((merged[n] - truth[n]) ** 2).sum()), size)
             after = psnr(peak, float(((output[n] - truth[n]) ** 2).sum()), size)
             gain = after - before
-            ok = gain >= STATIC_GAIN_DB
-            print(f"{'PASS' if ok else 'FAIL'} static gain at frame {n}: {gain:.2f} dB "
-                  f"(merged {before:.2f} dB, output {after:.2f} dB, target {STATIC_GAIN_DB:g} dB)")
-            passed += ok
-            failed += not ok
+            tally.report("static-gain", gain >= STATIC_GAIN_DB,
+                         f"static gain at frame {n}: {gain:.2f} dB (merged {before:.2f} dB, "
+                         f"output {after:.2f} dB, target {STATIC_GAIN_DB:g} dB)")
 
     # MOVING REGION
     if kind == "moving":
@@ -165,31 +216,27 @@ def main():
             error_output += float(((output[n] - truth[n])[region] ** 2).sum())
             count += int(region.sum())
         if count == 0:
-            print("FAIL moving region: the mask is empty")
-            failed += 1
+            tally.report("moving-region", False, "moving region: the mask is empty")
         else:
             before = psnr(peak, error_merged, count)
             after = psnr(peak, error_output, count)
-            ok = after - before >= -MOVING_LOSS_DB
-            print(f"{'PASS' if ok else 'FAIL'} moving region: output {after:.2f} dB, merged {before:.2f} dB, "
-                  f"difference {after - before:+.2f} dB over {count} pixels (limit -{MOVING_LOSS_DB:g} dB)")
-            passed += ok
-            failed += not ok
+            tally.report("moving-region", after - before >= -MOVING_LOSS_DB,
+                         f"moving region: output {after:.2f} dB, merged {before:.2f} dB, difference "
+                         f"{after - before:+.2f} dB over {count} pixels (limit -{MOVING_LOSS_DB:g} dB)")
 
         # SPATIAL PATH IN THE MOVING REGION
         spatial = sum(int((paths[n] & masks[n]).sum()) for n in range(1, frames))
-        ok = spatial > 0
-        print(f"{'PASS' if ok else 'FAIL'} spatial path: {spatial} of {count} moving-region pixels "
-              f"in frames 1 to {frames - 1}")
-        passed += ok
-        failed += not ok
+        tally.report("spatial-path", spatial > 0,
+                     f"spatial path: {spatial} of {count} moving-region pixels "
+                     f"in frames 1 to {frames - 1}")
 
     if kind not in ("static", "moving"):
         print(f"FAIL unknown sequence kind {kind}")
-        failed += 1
+        tally.failed += 1
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    print(f"{tally.misses} known misses")
+    print(f"{tally.passed} passed, {tally.failed} failed")
+    return 1 if tally.failed else 0
 
 
 if __name__ == "__main__":

@@ -364,6 +364,7 @@ class test_denoise_psnr extends ant_test;
     cfg.ghost_en = ctrl[10];
     cfg.dpcs_en = ctrl[11];
     cfg.dpcd_en = ctrl[12];
+    cfg.dpc_thr = ant_model_csr::reset_value(ANT_REG_DPC_CTRL) & 32'hFFF;
     cfg.cap = ant_model_csr::reset_value(ANT_REG_TNR_CAP);
     cfg.occ = ant_model_csr::reset_value(ANT_REG_TNR_OCC);
     cfg.spwc = spatial[7:0];
@@ -387,8 +388,9 @@ class test_denoise_psnr extends ant_test;
     if ($value$plusargs("ME_EN=%d", v)) cfg.me_en = v[0];
     if ($value$plusargs("DPCD_EN=%d", v)) cfg.dpcd_en = v[0];
     if ($value$plusargs("GHOST_EN=%d", v)) cfg.ghost_en = v[0];
+    if ($value$plusargs("DPC_THR=%d", v)) cfg.dpc_thr = v & 32'hFFF;
     ant_log::info($sformatf(
-                  "denoiser: cap %0d occ %0d spatial %0d/%0d/%0d edge %0d, ME_ZERO %08h, motion search %0d",
+                  "denoiser: cap %0d occ %0d spatial %0d/%0d/%0d edge %0d, ME_ZERO %08h, motion search %0d, defect detection %0d threshold %0d",
                   cfg.cap,
                   cfg.occ,
                   cfg.spwc,
@@ -396,7 +398,9 @@ class test_denoise_psnr extends ant_test;
                   cfg.spwd,
                   edge_word,
                   zero_word,
-                  cfg.me_en
+                  cfg.me_en,
+                  cfg.dpcd_en,
+                  cfg.dpc_thr
                   ));
   endfunction
 
