@@ -49,11 +49,13 @@ test: $(SIM_BIN) $(TEST_LIST)
 
 # DENOISING FIGURES
 # Each sequence of make_scene.py runs through the block once, at the reset values of every
-# register apart from the scene's own settings and tables. A missed target is printed as a
-# figure, so only a failed test or a sequence psnr.py cannot read stops the target. PSNR_ARGS
-# passes denoiser settings to the test for exploration, for example +OCC=64 or +EDGE=32.
+# register apart from the scene's own settings and tables. A failed test, a sequence psnr.py
+# cannot read or a missed target stops the target, unless the miss is listed in PSNR_KNOWN.
+# A listed check that passes fails too, so the list has to shrink with the misses. PSNR_ARGS
+# passes denoiser settings to the test for exploration, for example +OCC=64 or +DPC_THR=512.
 PSNR_DIR ?= $(SIM_DIR)/psnr
 PSNR_ARGS ?=
+PSNR_KNOWN ?= dv/accuracy/psnr_known_misses.txt
 PSNR_SEQUENCES := static static_smooth moving moving_fast
 
 .PHONY: psnr
@@ -67,7 +69,8 @@ psnr: $(SIM_BIN) psnr-scenes
 	  if ! grep -q "^TEST PASSED" $(PSNR_DIR)/$$name.log; then \
 	    echo "$$name: the test failed"; \
 	    grep -m3 -E "ERROR|TEST FAILED|%Error" $(PSNR_DIR)/$$name.log; exit 1; fi; \
-	  $(ACC_PYTHON) dv/accuracy/psnr.py --results $(PSNR_DIR)/$$name $(ACC_DIR)/scenes/$$name \
+	  $(ACC_PYTHON) dv/accuracy/psnr.py --results $(PSNR_DIR)/$$name \
+	    $(if $(wildcard $(PSNR_KNOWN)),--known $(PSNR_KNOWN) --name $$name) $(ACC_DIR)/scenes/$$name \
 	    > $(PSNR_DIR)/$$name.txt 2>&1; \
 	  echo "== $$name"; cat $(PSNR_DIR)/$$name.txt; \
 	  if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(PSNR_DIR)/$$name.txt || \
@@ -76,3 +79,6 @@ psnr: $(SIM_BIN) psnr-scenes
 	@for name in $(PSNR_SEQUENCES); do \
 	  grep -h -E "static gain|moving region|spatial path" $(PSNR_DIR)/$$name.txt | sed "s/^/$$name: /"; \
 	done
+	@if grep -q -E "^[0-9]+ passed, [1-9][0-9]* failed" \
+	  $(addprefix $(PSNR_DIR)/,$(addsuffix .txt,$(PSNR_SEQUENCES))); then \
+	  echo "psnr: a check failed that is not a listed known miss, or a listing is stale"; exit 1; fi

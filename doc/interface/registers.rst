@@ -133,7 +133,7 @@ Access codes: RW read and write, RO read only, WO write only (reads return 0), W
    * - 0x090
      - DPC_CTRL
      - RW, F
-     - 0x00000100
+     - 0x00000280
    * - 0x100
      - STATUS
      - RO
@@ -374,8 +374,8 @@ Frame-level registers read back the working set, that is the last value written,
    * - DPC_CTRL
      - [11:0]
      - THRESHOLD
-     - 256
-     - Dynamic defect threshold
+     - 640
+     - Dynamic defect threshold in raw codes. The reset value is about ten times the shot noise at saturation, because bright texture is already flagged at a few times the noise.
    * - STATUS
      - [0]
      - BUSY

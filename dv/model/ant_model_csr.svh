@@ -70,7 +70,7 @@ class ant_model_csr;
       ANT_REG_REF_PITCH: return 32'd7680;
       ANT_REG_REF_RD_WDOG, ANT_REG_REF_WR_WDOG: return 32'd4096;
       ANT_REG_REF_B_DEADLINE: return 32'd65536;
-      ANT_REG_DPC_CTRL: return 32'd256;
+      ANT_REG_DPC_CTRL: return 32'd640;
       default: return 32'h0;
     endcase
   endfunction
