@@ -11,6 +11,7 @@ package ant_model_pkg;
   `include "ant_model_types.svh"
   `include "ant_model_csr.svh"
   `include "ant_model_ref.svh"
+  `include "ant_model_bus.svh"
   `include "ant_model_ing.svh"
   `include "ant_model_dpc.svh"
   `include "ant_model_mrg.svh"

@@ -21,6 +21,8 @@ class ant_model;
   ant_model_csr csr;
   ant_model_ing ing;
   ant_model_ref refm;
+  ant_model_bus bus;
+  int unsigned frames_opened;
   ant_apb_write_t apb_q[$];
   int unsigned unpredictable_numbers[$];
   longint now;
@@ -30,6 +32,7 @@ class ant_model;
   function new();
     csr = new;
     refm = new;
+    bus = new;
     ing = new(csr);
     if (!$value$plusargs("PATH_DIR=%s", path_dir)) path_dir = "";
     path_frames = 0;
@@ -40,6 +43,8 @@ class ant_model;
     csr.reset();
     refm.reset();
     ing.reset();
+    bus.reset();
+    frames_opened = 0;
     apb_q.delete();
     unpredictable_numbers.delete();
     out_q.delete();
@@ -89,6 +94,16 @@ class ant_model;
     collect();
   endfunction
 
+  function void bus_edge(ant_bus_edge_t e);
+    bus.edge_seen(e);
+    for (int i = 0; i < ANT_EV_N; i++) begin
+      if (bus.ev[i] != 0) count(i, bus.ev[i]);
+      bus.ev[i] = 0;
+    end
+    if (!bus.limits_known)
+      for (int i = ANT_EV_RD_WDOG; i <= ANT_EV_B_DEADLINE; i++) cnt_exact[i] = 0;
+  endfunction
+
   // Windows add up and survive a reset, like the responder's.
   function void set_read_error(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
     ant_window_t w;
@@ -122,7 +137,8 @@ class ant_model;
     foreach (ref_q[i]) if (ref_q[i].number == number) ref_q[i].unpredictable = 1;
     if (found) refm.invalidate_all();
     else unpredictable_numbers.push_back(number);
-    for (int i = ANT_EV_RD_ERR; i <= ANT_EV_B_DEADLINE; i++) cnt_exact[i] = 0;
+    cnt_exact[ANT_EV_RD_ERR] = 0;
+    cnt_exact[ANT_EV_WR_ERR] = 0;
   endfunction
 
   // Number the next accepted frame will get.
@@ -143,6 +159,10 @@ class ant_model;
     for (int i = 0; i < ANT_EV_N; i++) begin
       if (ing.ev[i] != 0) count(i, ing.ev[i]);
       ing.ev[i] = 0;
+    end
+    if (ing.frame_count != frames_opened) begin
+      bus.frame_opened(ing.f.cfg, ing.f.parity);
+      frames_opened = ing.frame_count;
     end
 
     // The block drops lines of an overflowing pool that the model keeps.

@@ -128,12 +128,16 @@ class test_fault_recovery extends test_motion;
   ant_episode_t episodes[$];
   int unsigned counts_before[ANT_EV_N];
   int unsigned counts_after[ANT_EV_N];
+  int unsigned model_before[ANT_EV_N];
 
   function new(ant_env e);
+    int unsigned v;
     super.new(e);
     cfg.width = (e.seed % 2 == 1) ? 128 : 64;
     cfg.height = 16 * rng.range(2, 3);
     cfg.ghost_en = 1;
+    if ($value$plusargs("WIDTH=%d", v)) cfg.width = v;
+    if ($value$plusargs("DPCD_EN=%d", v)) cfg.dpcd_en = v[0];
     cfg.derive();
     cfg.rd_wdog = 800;
     cfg.wr_wdog = 800;
@@ -142,6 +146,14 @@ class test_fault_recovery extends test_motion;
 
   function int delta(int ev);
     return int'(counts_after[ev]) - int'(counts_before[ev]);
+  endfunction
+
+  // The model times the watchdogs and the deadline at the bus, and the scoreboard compares its
+  // counts with the block's at the end. The episode only checks that its stop reached the event.
+  function void expect_model_delta(ant_recover_e kind, int ev);
+    if (env.model.cnt[ev] == model_before[ev])
+      ant_log::error($sformatf("%s: the model saw no event %0d, the stop was too short", kind.name(),
+                               ev));
   endfunction
 
   task expect_delta(ant_recover_e kind, int ev, int least);
@@ -193,6 +205,7 @@ class test_fault_recovery extends test_motion;
 
     env.clear_errors();
     env.read_counters(counts_before);
+    model_before = env.model.cnt;
     count = int'(env.model.next_frame_number());
     parity = count % 2;
     f = frame();
@@ -328,9 +341,9 @@ class test_fault_recovery extends test_motion;
         ant_log::error($sformatf("%s: RD_ERR counted %0d times, expected once", kind.name(),
                                  delta(ANT_EV_RD_ERR)));
       RECOVER_WRITE_SLVERR, RECOVER_WRITE_DECERR: expect_delta(kind, ANT_EV_WR_ERR, 1);
-      RECOVER_STOP_READ: expect_delta(kind, ANT_EV_RD_WDOG, 1);
-      RECOVER_STOP_WRITE: expect_delta(kind, ANT_EV_WR_WDOG, 1);
-      RECOVER_STOP_RESPONSE: expect_delta(kind, ANT_EV_B_DEADLINE, 1);
+      RECOVER_STOP_READ: expect_model_delta(kind, ANT_EV_RD_WDOG);
+      RECOVER_STOP_WRITE: expect_model_delta(kind, ANT_EV_WR_WDOG);
+      RECOVER_STOP_RESPONSE: expect_model_delta(kind, ANT_EV_B_DEADLINE);
       default: ;
     endcase
   endtask

@@ -92,12 +92,28 @@ class ant_env;
           model.apb_write(apb_vif.paddr, apb_vif.pwdata, c);
         if (sen.tvalid) model.sensor_beat(c, sen.tdata, sen.tuser, sen.tlast);
         else model.advance(c);
+        model.bus_edge(bus_edge());
       end
       if (trace_events) trace(c);
       sb.step(c);
       watchdog(c);
     end
   endtask
+
+  function ant_bus_edge_t bus_edge();
+    ant_bus_edge_t e;
+    e.ar = axi_vif.arvalid && axi_vif.arready;
+    e.r = axi_vif.rvalid && axi_vif.rready;
+    e.r_last = axi_vif.rlast;
+    e.aw_offered = axi_vif.awvalid;
+    e.aw = axi_vif.awvalid && axi_vif.awready;
+    e.aw_addr = axi_vif.awaddr;
+    e.w_offered = axi_vif.wvalid;
+    e.w = axi_vif.wvalid && axi_vif.wready;
+    e.w_last = axi_vif.wlast;
+    e.b = axi_vif.bvalid && axi_vif.bready;
+    return e;
+  endfunction
 
   // EVENT TRACE
   bit trace_events;

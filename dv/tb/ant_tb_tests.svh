@@ -516,8 +516,8 @@ class test_dram_stop_recover extends ant_test;
     if (env.axi.rd_q.size() == 0 || env.axi.aw_q.size() == 0)
       ant_log::error("reads and writes were not both outstanding when the DRAM stopped");
     env.drain();
-    expect_nonzero(ANT_EV_RD_WDOG);
-    expect_nonzero(ANT_EV_WR_WDOG);
+    if (env.model.cnt[ANT_EV_RD_WDOG] == 0 || env.model.cnt[ANT_EV_WR_WDOG] == 0)
+      ant_log::error("the model saw no read or no write watchdog, the stop was too short");
   endtask
 endclass
 
