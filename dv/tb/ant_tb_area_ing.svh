@@ -1,23 +1,31 @@
 // BALANCE SATURATION
-// From its frame start in period 16, exposure 1 sends two lines a period for 64 periods and then
-// one a period until line H-1, so its balance climbs past +63. With the stagger of 16 the lines
-// it runs ahead of exposure 0 stay under 50 slots, and H = 160 keeps its numbers below H after
-// the climb, where a balance that wrapped instead of saturating would renumber a line.
+// From its frame start in period 16, the climbing exposure sends two lines a period for 64 periods
+// and then one a period until line H-1, so its balance climbs past +63. Exposure 1 climbs with two
+// exposures at a stagger of 16. Exposure 2 climbs with three, at staggers 0 and 16, so exposure 1
+// completes each line in exposure 0's period. Either way the lines run ahead of exposure 0 stay
+// under 50 slots, and H = 160 keeps their numbers below H after the climb, where a balance that
+// wrapped instead of saturating would renumber a line.
 class test_ing_balance_saturate extends ant_test;
   localparam int ClimbPeriods = 64;
 
+  int exposure;
   int peak;
 
-  function new(ant_env e);
+  function new(ant_env e, int climbing);
     super.new(e);
+    exposure = climbing;
+  endfunction
+
+  function ant_sensor_frame staggered_frame();
+    return exposure == 1 ? frame(16, 0) : frame(0, 16);
   endfunction
 
   function ant_sensor_frame climbing_frame();
-    ant_sensor_frame f = frame(16, 0);
+    ant_sensor_frame f = staggered_frame();
     f.shuffle = 0;
     for (int y = 1; y < int'(cfg.height); y++) begin
       int ahead = (y < 2 * ClimbPeriods) ? (y + 1) / 2 : ClimbPeriods;
-      f.add(ant_fault::make(FAULT_EARLY, 1, y, ahead));
+      f.add(ant_fault::make(FAULT_EARLY, exposure, y, ahead));
     end
     return f;
   endfunction
@@ -26,25 +34,27 @@ class test_ing_balance_saturate extends ant_test;
   task watch_balance();
     forever begin
       @(posedge env.sys.clk);
-      if (env.model.ing.open && env.model.ing.balance[1] > peak) peak = env.model.ing.balance[1];
+      if (env.model.ing.open && env.model.ing.balance[exposure] > peak)
+        peak = env.model.ing.balance[exposure];
     end
   endtask
 
   virtual task body();
-    cfg.expn = 2;
+    cfg.expn = exposure + 1;
     cfg.height = 160;
     cfg.derive();
     setup();
     fork
       watch_balance();
     join_none
-    send(frame(16, 0));
+    send(staggered_frame());
     send(climbing_frame());
-    send(frame(16, 0));
+    send(staggered_frame());
     env.drain();
-    ant_log::info($sformatf("exposure 1's balance peaked at %0d in the model", peak));
+    ant_log::info($sformatf("exposure %0d's balance peaked at %0d in the model", exposure, peak));
     if (peak <= 63)
-      ant_log::error($sformatf("exposure 1's balance peaked at %0d and never passed +63", peak));
+      ant_log::error($sformatf("exposure %0d's balance peaked at %0d and never passed +63", exposure,
+                               peak));
     if (env.model.ing.overflow_q.size() != 0)
       ant_log::error("the pool overflowed in the model, so a frame went unchecked");
     if (env.sb.frames_data_checked != env.sb.frames_checked)
@@ -139,7 +149,11 @@ endclass
 function automatic ant_test make_test_ing(string name, ant_env env);
   case (name)
     "ing_balance_saturate": begin
-      test_ing_balance_saturate t = new(env);
+      test_ing_balance_saturate t = new(env, 1);
+      return t;
+    end
+    "ing_balance2_saturate": begin
+      test_ing_balance_saturate t = new(env, 2);
       return t;
     end
     "ing_edge_losses": begin
