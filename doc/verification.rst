@@ -39,8 +39,17 @@ The monitor calls the model only for what the block takes:
 - ``sensor_beat(cycle, tdata, tuser, tlast)`` for every beat with ``s_axis_tvalid`` high, and ``advance(cycle)`` in every other cycle.
 - ``apb_write(addr, data, cycle)`` for every write access that completes (``psel``, ``penable``, ``pready`` and ``pwrite`` high).
 - ``reset()`` in the first cycle with ``rst_n`` low. Beats and accesses are fed again from the third clock edge after ``rst_n`` rises, the first edge at which the block leaves reset.
+- ``bus_edge`` at every edge from the same third edge, with the AR, R, AW, W and B handshakes, AWVALID, WVALID, RLAST, WLAST and AWADDR of the manager port.
 - ``set_read_error`` and ``set_write_error`` with the same windows that the responder answers with an error.
-- ``frame_unpredictable(n)`` for the frame in which a test stops the DRAM, because the watchdogs depend on timing.
+- ``frame_unpredictable(n)`` for the frame in which a test stops the DRAM, whose output and reference writes then depend on where the give-up cut the frame.
+
+The read and write watchdogs and the write-response deadline are timed by ``ant_model_bus`` from these handshakes, with the limits of the frames ingress opened:
+
+- Read watchdog. Reads are outstanding from the AR handshake to the R beat with RLAST. A cycle with reads outstanding and no R beat adds one to a count that any R beat, or no read outstanding, clears. RD_WDOG is counted when the count reaches the limit (0 taken as 1). The give-up that follows lasts until no read is outstanding, and no further RD_WDOG is counted in it.
+- Write watchdog. A cycle with AWVALID or WVALID high and no AW or W handshake adds one to a count that clears otherwise. WR_WDOG is counted when it reaches the limit, and the give-up lasts until every accepted burst has had its B and no AW is offered. We count no second WR_WDOG in a give-up, as for reads.
+- Deadline. A frame's last burst is the AW at the address of the last burst of line H-1 in the frame's buffer. Its WLAST beat, taken outside a write give-up, starts the deadline, and B_DEADLINE is counted B_DEADLINE cycles later unless the burst's B (the responses come in AW order) has arrived by then.
+
+The block takes the limits into its frame context at a decision the ports do not show, so the three counts are exact only while every frame since reset has the same limits. Otherwise the model marks them inexact.
 
 Stimulus timing
 ~~~~~~~~~~~~~~~
@@ -104,7 +113,7 @@ Scoreboard
 - Reference writes of frame n are checked once output frame n+1 has ended. Frame n's writes fall between the last output beat of frame n-1 and the last output beat of frame n+1, so for every word of the model's expected image we take the last write to its address inside that window. A missing word, a wrong word or a partial strobe is an error. Words inside a write-error window are skipped.
 - At the end every strobed write must lie in the buffer of a frame whose window holds it, every expected frame must have appeared, and no output beat may be left over.
 - A read of a DRAM word that was never written is an error.
-- The 18 event counters are read over APB at the end and compared with the model's counts, except those the model marks inexact (watchdogs and deadline) and those a test excludes.
+- The 18 event counters are read over APB at the end and compared with the model's counts, except those the model marks inexact and those a test excludes. The model marks RD_ERR and WR_ERR inexact once a frame is unpredictable, POOL_FULL, LINE_DROP and LINE_MISSING once its pool overflows, and the two watchdogs and the deadline when the limits change between frames.
 
 Port checker
 ~~~~~~~~~~~~
@@ -159,6 +168,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - repair_late
      - Exposure 1 line 12 and exposure 2 line 7 one period late
      -
+   * - ing_balance_saturate, ing_balance2_saturate
+     - H = 160. From its frame start in period 16, exposure 1 (two exposures, s1 = 16) or exposure 2 (three exposures, s1 = 0, s2 = 16) sends two lines a period for 64 periods (EARLY), then one a period
+     - The model's balance of that exposure passes +63, no pool overflow in the model, every frame's data checked
    * - ing_balance_high
      - Exposure 1 sends lines 4 to 7, 8 to 11 and 12 to 15 four to a period (EARLY), so its balance reaches 9 and holds until its lines run out. Stagger 16 and 2, line period 2W + 64
      -
@@ -206,7 +218,7 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
      - As above
    * - dram_stop_recover
      - DRAM silent for 4,000 cycles while frame n writes and fills, watchdogs at 1,200, H = 64
-     - RD_WDOG and WR_WDOG counted, frames after n match
+     - The model counts RD_WDOG and WR_WDOG, frames after n match
    * - slverr_band_fetch
      - SLVERR on words 2 and 3 of line 24 of buffer A
      -
@@ -534,7 +546,7 @@ The figures come from the ``.ci/run`` of the Results section (78 runs, 456 s of 
      - 99.4% (837/842)
      - 99.2% (1355/1366)
 
-72 of the 73 cover points were hit, ``c_slverr_mid_tile_row_motion`` among them through ``fault_slverr_me_row``. ``c_balance2_saturates`` was not, because no test drives exposure 2's line balance to +63, and it is listed in the ``[cover]`` section with that reason.
+72 of the 73 cover points were hit, ``c_slverr_mid_tile_row_motion`` among them through ``fault_slverr_me_row``. ``c_balance2_saturates`` was not, because no test then drove exposure 2's line balance to +63. ``ing_balance2_saturate`` was added for it later. In the coverage build, its run on seed 1 alone hits the point once, so the point is no longer listed in the ``[cover]`` section. The whole list has not been run with coverage since.
 
 Mutants
 -------
