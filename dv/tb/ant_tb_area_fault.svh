@@ -133,9 +133,10 @@ class test_fault_recovery extends test_motion;
   function new(ant_env e);
     int unsigned v;
     super.new(e);
-    cfg.width = (e.seed % 2 == 1) ? 128 : 64;
+    cfg.width = (e.seed % 2 == 1) ? 256 : 512;
     cfg.height = 16 * rng.range(2, 3);
     cfg.ghost_en = 1;
+    cfg.dpcd_en = 1;
     if ($value$plusargs("WIDTH=%d", v)) cfg.width = v;
     if ($value$plusargs("DPCD_EN=%d", v)) cfg.dpcd_en = v[0];
     cfg.derive();
@@ -148,12 +149,23 @@ class test_fault_recovery extends test_motion;
     return int'(counts_after[ev]) - int'(counts_before[ev]);
   endfunction
 
-  // The model times the watchdogs and the deadline at the bus, and the scoreboard compares its
-  // counts with the block's at the end. The episode only checks that its stop reached the event.
+  // The model times the watchdogs and the deadline at the bus. The stop episodes need the model
+  // to see their event, and every episode compares the block's count of the three with the
+  // model's, because the final comparison starts at the last reset.
   function void expect_model_delta(ant_recover_e kind, int ev);
     if (env.model.cnt[ev] == model_before[ev])
       ant_log::error($sformatf("%s: the model saw no event %0d, the stop was too short", kind.name(),
                                ev));
+  endfunction
+
+  function void compare_bus_events(ant_recover_e kind);
+    int expected;
+    for (int ev = ANT_EV_RD_WDOG; ev <= ANT_EV_B_DEADLINE; ev++) begin
+      expected = int'(env.model.cnt[ev]) - int'(model_before[ev]);
+      if (env.model.cnt_exact[ev] && delta(ev) != expected)
+        ant_log::error($sformatf("%s: event %0d counted %0d times by the block, %0d by the model",
+                                 kind.name(), ev, delta(ev), expected));
+    end
   endfunction
 
   task expect_delta(ant_recover_e kind, int ev, int least);
@@ -204,8 +216,8 @@ class test_fault_recovery extends test_motion;
     longint start = env.now();
 
     env.clear_errors();
-    env.read_counters(counts_before);
     model_before = env.model.cnt;
+    env.read_counters(counts_before);
     count = int'(env.model.next_frame_number());
     parity = count % 2;
     f = frame();
@@ -221,7 +233,18 @@ class test_fault_recovery extends test_motion;
       RECOVER_LOST_SOF1: f.add(ant_fault::make(FAULT_LOST_SOF, 1, 0));
       RECOVER_LOST_SOF2: f.add(ant_fault::make(FAULT_LOST_SOF, 2, 0));
       RECOVER_SHORT: f.add(ant_fault::make(FAULT_SHORT, e, y, rng.range(1, w / 4 - 1)));
-      RECOVER_NO_TLAST: f.add(ant_fault::make(FAULT_NO_TLAST, e, y, rng.range(1, w / 4)));
+      RECOVER_NO_TLAST: begin
+        // The port sees a line start only where the exposure changes, so the next line on the
+        // wire must be another exposure's. Exposure 0 is followed by exposure 1 from period s1 on,
+        // and a later exposure by exposure 0 in every period up to H-1.
+        if (e == 0 || ht - 2 - f.offset(e) < 1) begin
+          e = 0;
+          y = rng.range(f.stagger[1], ht - 2);
+        end else begin
+          y = rng.range(1, ht - 2 - f.offset(e));
+        end
+        f.add(ant_fault::make(FAULT_NO_TLAST, e, y, rng.range(1, w / 4)));
+      end
       RECOVER_LONG: f.add(ant_fault::make(FAULT_LONG, e, y, rng.range(1, 8)));
       RECOVER_EXTRA: begin
         f.add(ant_fault::make(FAULT_EXTRA, e, 0));
@@ -346,6 +369,7 @@ class test_fault_recovery extends test_motion;
       RECOVER_STOP_RESPONSE: expect_model_delta(kind, ANT_EV_B_DEADLINE);
       default: ;
     endcase
+    if (kind != RECOVER_RESET) compare_bus_events(kind);
   endtask
 
   // The DRAM answers nothing for the given cycles.
