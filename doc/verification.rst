@@ -298,7 +298,7 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
      - As above with DECERR on line 40 of buffer B (tile row 2), which frame 2 reads, so tile rows 1 to 5 go spatial. Seven frames
      - As above, with frame 3 restarted
    * - fault_recovery
-     - ME_EN, GHOST_EN and DPCD_EN on, a texture moving by up to 8 pixels a frame, W = 256 on odd seeds and 512 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated (followed on the wire by a line of another exposure, so that the port sees it end), lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (from the W beat of the frame's last word, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model
+     - ME_EN, GHOST_EN and DPCD_EN on, a texture moving by up to 8 pixels a frame, W = 256 on odd seeds and 512 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated (followed on the wire by a line of another exposure, so that the port sees it end), lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (from the W beat of the frame's last word, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model. ``+WIDTH=n`` and ``+DPCD_EN=0`` change W and the detector for exploration
      - For each fault the counter of its event moves (RD_ERR by exactly one, and for the three stops the model's count), the block's counts of RD_WDOG, WR_WDOG and B_DEADLINE move by exactly the model's in every episode but the reset, and the first frame accepted after the fault frame closes whole, matches the model and restarts. It keeps its reference after a lost exposure-0 frame start, and either is accepted after an extra line or a line of index 3
    * - dpc_edge_pairs
      - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
