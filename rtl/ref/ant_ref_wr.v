@@ -228,7 +228,9 @@ module ant_ref_wr (
   wire [   REF_BURST_W-1:0] wr_skip_words = (wr_avail_q > 10'd16) ? 5'd16 : wr_avail_q[REF_BURST_W-1:0];
   wire wr_job_in_ready;
   wire [REF_LEDGER_CNT_W:0] wr_ledger_total = {1'b0, wr_live_q} + {1'b0, wr_stale_q};
-  wire                       wr_aw_go = !wr_awvalid_q && !wr_giveup_q && wr_job_in_ready
+  // No AW is decided in the expiry cycle either, or it would be issued one cycle into the
+  // give-up and go out as a stale burst.
+  wire                       wr_aw_go = !wr_awvalid_q && !wr_giveup_q && !wr_wdog_fire && wr_job_in_ready
       && (wr_burst_words != 5'd0) && (wr_avail_q >= {5'd0, wr_burst_words})
       && (wr_ledger_total < REF_LEDGER_DEPTH[REF_LEDGER_CNT_W:0]);
   wire                       wr_skip_go = !wr_awvalid_q && wr_giveup_q && wr_job_in_ready
