@@ -24,7 +24,6 @@ module ant_ref_fill_formal (
   logic [  6:0] fill_addr;
   logic [ 11:0] fill_line;
   logic [  7:0] fill_word;
-  logic [255:0] fill_data;
   logic         fill_stop;
   logic         fill_use_q;
   logic         fill_failed_q;
@@ -65,7 +64,7 @@ module ant_ref_fill_formal (
       .fill_addr      (fill_addr),
       .fill_line      (fill_line),
       .fill_word      (fill_word),
-      .fill_data      (fill_data),
+      .fill_data      (),
       .fill_stop      (fill_stop),
       .fill_use_q     (fill_use_q),
       .fill_failed_q  (fill_failed_q),
@@ -277,7 +276,7 @@ module ant_ref_fill_formal (
       a_stop_owed : assert (!fail_seen || fill_stop);
       a_stop_once : assert (!fill_stop || !stopped_q);
       if (fill_stop) begin
-        a_stop_beat : assert (!fill_we && fill_word == 8'hFF && fill_data == '0);
+        a_stop_beat : assert (!fill_we && fill_word == 8'hFF);
         a_stop_line : assert (fill_line == lines_q[11:0]);
       end
       if (fill_we) a_word_range : assert (fill_word < ctx_width[11:4] && !stopped_q);

@@ -275,11 +275,17 @@ module ant_ref_fill (
       fill_addr <= rd_cur_subaddr;
       fill_line <= rd_head_line;
       fill_word <= rd_cur_word;
-      fill_data <= m_axi_rdata;
     end else if (fl_stop_now) begin
       fill_line <= fl_filled_q[ANT_Y_W-1:0];
       fill_word <= REF_FILL_STOP;
-      fill_data <= {ANT_AXI_DATA_W{1'b0}};
+    end
+  end
+
+  // The stop beat carries the data of the last good beat. Clearing it would put a mux level on
+  // the wide register's high-fanout enable, and no reader looks at the data of a stop beat.
+  always @(posedge clk) begin
+    if (rd_good) begin
+      fill_data <= m_axi_rdata;
     end
   end
 

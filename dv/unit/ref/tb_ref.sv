@@ -447,7 +447,6 @@ module tb_ref;
     if (rst_n && ref_fill_valid && ref_fill_word == FillStop) begin
       if (!cur_use) fail("stop beat in a frame without reference");
       if (fill_stops != 0) fail("second stop beat in a frame");
-      if (ref_fill_data != '0) fail("stop beat data not zero");
       if (int'(ref_fill_line) != fill_lines)
         fail($sformatf("stop beat line %0d, %0d lines filled", ref_fill_line, fill_lines));
       fill_stops++;
