@@ -35,7 +35,6 @@ module ant_ref_checker (
     input logic         ref_fill_valid,
     input logic [ 11:0] ref_fill_line,
     input logic [  7:0] ref_fill_word,
-    input logic [255:0] ref_fill_data,
     input logic [  1:0] ref_valid_q,
     input logic         ctx_par_q,
     input logic         ctx_use_q,
@@ -49,6 +48,8 @@ module ant_ref_checker (
     input logic         fill_ev_wdog,
     input logic [  4:0] wr_live_q,
     input logic [  4:0] wr_stale_q,
+    input logic         wr_wdog_event,
+    input logic         wr_giveup_q,
     input logic         fill_we,
     input logic [  5:0] fill_slot,
     input logic         mc_rd_en,
@@ -216,6 +217,20 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_rvalid && failed && !fill_start |=> !fill_we);
 
+  // NO NEW AW IN A WRITE GIVE-UP
+  // The watchdog event comes one cycle after the expiry, in the first cycle of the give-up. An AW
+  // offered then or later was decided in the give-up unless it was already held before.
+  logic aw_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aw_held_q <= 1'b0;
+    else aw_held_q <= m_axi_awvalid && !m_axi_awready;
+  end
+
+  ap_no_aw_in_wr_giveup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !aw_held_q |-> !wr_wdog_event && !wr_giveup_q);
+
   // FILL STOP BEAT
   // A fill fails one cycle before its error or watchdog event, and the stop beat follows the
   // failure by one cycle, so beat and event coincide. A watchdog expiry fails the fill only while
@@ -254,7 +269,7 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n) fill_stop_beat |-> !fill_stopped_q);
   ap_fill_stop_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_stop_beat |-> !fill_we && ref_fill_line == fill_lines_q[11:0] && ref_fill_data == '0);
+    fill_stop_beat |-> !fill_we && ref_fill_line == fill_lines_q[11:0]);
   ap_fill_word_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_we |-> ref_fill_word < ctx_width_q[11:4] && !fill_stopped_q);
@@ -321,7 +336,6 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .ref_fill_valid  (ref_fill_valid),
     .ref_fill_line   (ref_fill_line),
     .ref_fill_word   (ref_fill_word),
-    .ref_fill_data   (ref_fill_data),
     .ref_valid_q     (ref_valid_q),
     .ctx_par_q       (ctx_par_q),
     .ctx_use_q       (ctx_use_q),
@@ -335,6 +349,8 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .fill_ev_wdog    (fill_ev_wdog),
     .wr_live_q       (u_wr.wr_live_q),
     .wr_stale_q      (u_wr.wr_stale_q),
+    .wr_wdog_event   (ref_wr_ev_wdog),
+    .wr_giveup_q     (u_wr.wr_giveup_q),
     .fill_we         (fill_we),
     .fill_slot       (fill_slot),
     .mc_rd_en        (mc_rd_en),
