@@ -1098,10 +1098,9 @@ module tb_ref;
     end
 
     // Write watchdog expiry in a cycle in which the next AW would be decided. Only W stops, from
-    // the start of line 10. The line's first burst leaves its beats waiting on W, and the last
-    // beat of the line, which completes the second burst, is held until the watchdog is four
-    // cycles from expiry. The beat reaches the write buffer's count three cycles after it is
-    // taken, so the AW decision it allows falls in the expiry cycle.
+    // the start of line 10, and the beat that completes the line's first burst is held until the
+    // watchdog is four cycles from expiry. The beat reaches the write buffer's count three cycles
+    // after it is taken, so the AW decision it allows falls in the expiry cycle.
     begin
       cfg_t cw;
       longint t0;
@@ -1111,7 +1110,7 @@ module tb_ref;
       ev_before = ev_count;
       wg_hit = 0;
       hold_line = 10;
-      hold_beat = 79;
+      hold_beat = 63;
       hold_count = cw.wr_wdog - 4;
       fork
         begin
