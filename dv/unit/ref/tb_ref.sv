@@ -670,18 +670,7 @@ module tb_ref;
     int beats;
     beats = cur_cfg.width / 4;
     for (int b = 0; b < beats; b++) begin
-      while ($urandom_range(99) < 15) @(negedge clk);
-      if (y == hold_line && b == hold_beat) begin
-        longint t0;
-        t0 = cycle;
-        while (dut.u_wr.wr_wdog_cnt_q != 16'(hold_count)) begin
-          if (cycle - t0 > 5000) begin
-            fail("held beat: write watchdog count not reached");
-            break;
-          end
-          @(negedge clk);
-        end
-      end
+      while (!steady_wr && $urandom_range(99) < 15) @(negedge clk);
       tnr_wr_valid = 1;
       for (int k = 0; k < 4; k++) tnr_wr_data[20*k+:20] = new_pix[y][4*b+k];
       tnr_wr_sb = '0;
@@ -702,9 +691,7 @@ module tb_ref;
   // unless hold_next_fs is set. With skip_mc the frame sends no MC or refine request.
   bit hold_next_fs = 0;
   bit skip_mc = 0;
-  int hold_line = -1;  // beat held until the write watchdog count reaches hold_count
-  int hold_beat = 0;
-  int hold_count = 0;
+  bit steady_wr = 0;
 
   task automatic run_frame(cfg_t c, cfg_t next_c, bit fault, output bit use_ref);
     int par;
@@ -1097,40 +1084,45 @@ module tb_ref;
       expect_use("recovered after write watchdog with an AW held", use_ref, 1);
     end
 
-    // Write watchdog expiry in a cycle in which the next AW would be decided. Only W stops, from
-    // the start of line 10, and the beat that completes the line's first burst is held until the
-    // watchdog is four cycles from expiry. The beat reaches the write buffer's count three cycles
-    // after it is taken, so the AW decision it allows falls in the expiry cycle.
+    // Write watchdog expiry in a cycle in which the next AW would be decided. Only W stops, the
+    // input comes without gaps and the subordinate without stalls, so the sweep over the limit
+    // moves the expiry onto an AW decision. Each frame with the expiry is followed by a clean one.
     begin
       cfg_t cw;
       longint t0;
-      cw = c;
-      cw.wr_wdog = 200;
-      run_frame(c, cw, 0, use_ref);
-      ev_before = ev_count;
+      skip_mc = 1;
+      steady_wr = 1;
+      stall_pct = 0;
       wg_hit = 0;
-      hold_line = 10;
-      hold_beat = 63;
-      hold_count = cw.wr_wdog - 4;
-      fork
-        begin
-          wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
-                && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
-          hang_w_only = 1;
-          t0 = cycle;
-          while (ev_count[3] == ev_before[3] && cycle - t0 < 20000) @(negedge clk);
-          repeat (30) @(negedge clk);
-          hang_w_only = 0;
-        end
-      join_none
-      run_frame(cw, c, 0, use_ref);
-      hold_line = -1;
-      wait (hang_w_only == 0);
-      repeat (1000) @(negedge clk);
-      if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count in an AW decision");
-      if (wg_hit != 1) fail($sformatf("%0d write watchdog expiries in an AW decision", wg_hit));
+      for (int limit = 4; limit < 24; limit++) begin
+        cw = c;
+        cw.wr_wdog = limit;
+        run_frame(c, cw, 0, use_ref);
+        if (limit > 4) expect_use("after write watchdog in an AW decision", use_ref, 0);
+        ev_before = ev_count;
+        fork
+          begin
+            wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL] && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
+            hang_w_only = 1;
+            t0 = cycle;
+            while (ev_count[3] == ev_before[3] && cycle - t0 < 20000) @(negedge clk);
+            repeat (30) @(negedge clk);
+            hang_w_only = 0;
+          end
+        join_none
+        run_frame(cw, c, 0, use_ref);
+        expect_use("frame with write watchdog in an AW decision", use_ref, 1);
+        wait (hang_w_only == 0);
+        repeat (1000) @(negedge clk);
+        if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count in an AW decision");
+      end
+      $display("[%0d] write watchdog in an AW decision: %0d of 20 frames", cycle, wg_hit);
+      if (wg_hit == 0) fail("no write watchdog expiry in an AW decision");
+      skip_mc = 0;
+      steady_wr = 0;
+      stall_pct = 20;
       run_frame(c, c, 0, use_ref);
-      expect_use("after write watchdog in an AW decision", use_ref, 0);
+      expect_use("after the last write watchdog in an AW decision", use_ref, 0);
       run_frame(c, c, 0, use_ref);
       expect_use("recovered after write watchdog in an AW decision", use_ref, 1);
     end
