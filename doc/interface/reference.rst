@@ -187,7 +187,7 @@ When a frame's fill fails through a read error or a read give-up, we send one st
    * - ``ref_fill_line``
      - L, the first line not filled
    * - ``ref_fill_data``
-     - 0
+     - not defined (the last good beat's data is held)
 
 The stop beat is the frame's last fill beat, and the band is not written in its cycle. We send it once per failed fill and never otherwise. A frame whose fill completes, a frame with ``use_ref`` = 0 and a give-up that finds the frame's fill complete or already failed send none. An error in the cycle in which the next frame's fill starts fails neither fill and sends none. ant_me takes the stop beat as the end of the frame's reference rows, so it stops waiting for lines L onwards.
 
