@@ -216,6 +216,219 @@ class test_me_reset_search extends test_motion;
   endtask
 endclass
 
+// ME_EN TOGGLED BETWEEN FRAMES
+// The reference stays valid in every frame after the first while CTRL.ME_EN follows 0, 1, 0, 1,
+// 1, 0, 1 and then random values. The scene is a global shift with a textured object that moves
+// on its own. A long read latency keeps the fill behind the input, so every frame after an
+// ME_EN = 0 frame must wait for its own reference rows before its first tile row is searched.
+class test_me_enable_toggle extends test_motion;
+  localparam int OBJECT_WIDTH = 64;
+  localparam int OBJECT_HEIGHT = 48;
+  int me_pattern[$] = '{0, 1, 0, 1, 1, 0, 1};
+  int extra_frames = 5;
+  int steps[$];  // global dx, dy of each frame from the one before
+  int object_dx;  // object motion per frame
+  int object_dy;
+  int period;
+  ant_sensor_frame frames[$];
+  longint unsigned refine_at[$];  // refine count at each frame's window start
+
+  function new(ant_env e);
+    super.new(e);
+    cfg.width = (e.seed % 2 == 0) ? 256 : 512;
+    cfg.height = 128;
+    void'($value$plusargs("ME_WIDTH=%d", cfg.width));
+    cfg.derive();
+    period = int'(cfg.line_period());
+  endfunction
+
+  // Tile row 0 needs 32 reference lines, which take two read rounds at W = 256 and four at
+  // W = 512 with 16 bursts in flight. The latency puts those rounds past line 15 of a frame while
+  // staying under the read watchdog and within what the line pool absorbs.
+  virtual function void knobs();
+    super.knobs();
+    env.axi.lat_min = (cfg.width == 256) ? 9 * period : 4 * period;
+    env.axi.lat_max = (cfg.width == 256) ? 12 * period : 6 * period;
+    void'($value$plusargs("LAT_MIN=%d", env.axi.lat_min));
+    void'($value$plusargs("LAT_MAX=%d", env.axi.lat_max));
+    env.axi.r_gap_percent = 40;
+    env.axi.ar_ready_percent = 50;
+  endfunction
+
+  // SCENE
+  // Shift texture for the background, a second texture pasted in a moving rectangle, kept as
+  // file pixels so that the sensor plays them unchanged.
+  function ant_scene toggle_scene(int frame_count);
+    ant_scene background;
+    ant_scene object;
+    ant_scene s;
+    int w = int'(cfg.width);
+    int h = int'(cfg.height);
+    int ox = (object_dx > 0) ? 16 : w - 16 - OBJECT_WIDTH;
+    int oy = (object_dy > 0) ? 16 : h - 16 - OBJECT_HEIGHT;
+    bit in_object;
+
+    background = shift_scene(32'h70991e, steps);
+    object = new(SCENE_SHIFT, 32'(env.seed) ^ 32'h0b1ec7);
+    object.follow(cfg);
+    s = new(SCENE_FILE, 32'(env.seed));
+    s.follow(cfg);
+    s.file_frames = frame_count;
+    s.file_pixels = new[3 * frame_count];
+    for (int n = 0; n < frame_count; n++) begin
+      object.shift_x.push_back(-(ox + n * object_dx));
+      object.shift_y.push_back(-(oy + n * object_dy));
+    end
+    for (int n = 0; n < frame_count; n++) begin
+      int left = ox + n * object_dx;
+      int top = oy + n * object_dy;
+      for (int e = 0; e < 3; e++) begin
+        s.file_pixels[3*n+e] = new[w * h];
+        for (int y = 0; y < h; y++)
+        for (int x = 0; x < w; x++) begin
+          in_object = x >= left && x < left + OBJECT_WIDTH && y >= top && y < top + OBJECT_HEIGHT;
+          s.file_pixels[3*n+e][y*w+x] = in_object ? object.pixel(n, e, y, x) :
+              background.pixel(n, e, y, x);
+        end
+      end
+    end
+    return s;
+  endfunction
+
+  // Distinct global steps, none zero and none equal to the object's vector, so that each frame's
+  // step shows up as its own vector.
+  function void draw_motion(int frame_count);
+    int dx;
+    int dy;
+    bit taken;
+    object_dx = (rng.chance(50) ? 1 : -1) * 2 * rng.range(3, 5);
+    object_dy = (rng.chance(50) ? 1 : -1) * 2 * rng.range(1, 2);
+    for (int n = 1; n < frame_count; n++) begin
+      do begin
+        dx = 2 * rng.range(-7, 7);
+        dy = 2 * rng.range(-7, 7);
+        taken = (dx == 0 && dy == 0) || (dx == -object_dx && dy == -object_dy);
+        for (int i = 0; i + 1 < steps.size(); i += 2)
+        if (steps[i] == dx && steps[i+1] == dy) taken = 1;
+      end while (taken);
+      steps.push_back(dx);
+      steps.push_back(dy);
+    end
+  endfunction
+
+  // REFINE COUNT BY FRAME
+  // Frame n's requests come after its line 15 has started on the wire. Every request of the frame
+  // before comes before that frame's last output beat, which is checked to lie earlier.
+  function longint window_start(int n);
+    return frames[n].start_cycle + longint'(15) * frames[n].line_period;
+  endfunction
+
+  task count_refines();
+    foreach (frames[n]) begin
+      env.wait_until(window_start(n));
+      refine_at.push_back(env.sys.refine_cycles);
+    end
+  endtask
+
+  // Last fill address request of frame n, with its distance from the frame's last input line.
+  function void report_fill(int n);
+    bit [31:0] base = (n % 2 == 0) ? cfg.base_b : cfg.base_a;
+    bit [31:0] last = base + 32'(int'(cfg.height) - 1) * 32'(cfg.pitch);
+    longint next = (n + 1 < frames.size()) ? frames[n+1].start_cycle : longint'(env.now());
+    longint last_line = frames[n].start_cycle + longint'(int'(cfg.height) - 1 +
+        frames[n].offset(2)) * frames[n].line_period;
+    longint found = -1;
+    foreach (env.axi.ar_log[i])
+    if (env.axi.ar_log[i].cycle >= frames[n].start_cycle && env.axi.ar_log[i].cycle < next &&
+        env.axi.ar_log[i].addr >= last && env.axi.ar_log[i].addr < last + 32'(2 * cfg.width))
+      found = env.axi.ar_log[i].cycle;
+    ant_log::info($sformatf(
+        "frame %0d ME_EN %0d: last fill request at cycle %0d, %0d cycles %s its last input line",
+        n, me_pattern[n], found, (found >= last_line) ? found - last_line : last_line - found,
+        (found >= last_line) ? "after" : "before"));
+  endfunction
+
+  virtual task body();
+    int frame_count;
+    int used;
+    longint unsigned seen;
+    ant_frame_result_t r;
+
+    repeat (extra_frames) me_pattern.push_back(rng.chance(50));
+    frame_count = me_pattern.size();
+    draw_motion(frame_count);
+    scene = toggle_scene(frame_count);
+    cfg.me_en = me_pattern[0];
+    setup();
+    for (int n = 0; n < frame_count; n++) begin
+      frames.push_back(frame(rng.range(0, 4), rng.range(0, 4)));
+      send(frames[n]);
+    end
+    env.max_cycles = env.now() + longint'(frame_count) * (int'(cfg.height) + 80) * period + 1000000;
+    ant_log::info($sformatf("enable toggle: %s, ME_EN %p, steps %p, object (%0d, %0d), latency %0d to %0d",
+                            cfg.describe(), me_pattern, steps, object_dx, object_dy,
+                            env.axi.lat_min, env.axi.lat_max));
+    fork
+      count_refines();
+    join_none
+
+    // ME_EN of frame n is committed once frame n-1 has opened.
+    for (int n = 1; n < frame_count; n++) begin
+      env.wait_until(frames[n-1].start_cycle + longint'(4) * frames[n-1].line_period);
+      if (env.now() + 100 > frames[n].start_cycle)
+        ant_log::error($sformatf("no time left to commit ME_EN of frame %0d", n));
+      cfg.me_en = me_pattern[n];
+      env.apb.write(ANT_REG_CTRL, cfg.ctrl_word());
+      env.apb.write(ANT_REG_COMMAND, 32'h1);
+    end
+    env.drain();
+    refine_at.push_back(env.sys.refine_cycles);
+
+    // EVERY FRAME OUT, EVERY LATER FRAME ON ITS REFERENCE
+    if (env.sb.frames_checked != frame_count || env.sb.frames_data_checked != frame_count)
+      ant_log::error($sformatf("%0d frames checked (%0d with data), the test sends %0d",
+                               env.sb.frames_checked, env.sb.frames_data_checked, frame_count));
+    if (refine_at.size() != frame_count + 1)
+      ant_log::error($sformatf("refine count taken at %0d of %0d window starts",
+                               refine_at.size() - 1, frame_count));
+    for (int n = 0; n < frame_count && refine_at.size() == frame_count + 1; n++) begin
+      if (!env.sb.result_of(env.sb.epoch, n, r)) begin
+        ant_log::error($sformatf("frame %0d never closed", n));
+        continue;
+      end
+      if (r.restarted != (n == 0))
+        ant_log::error($sformatf("frame %0d restarted %0d, expected %0d", n, r.restarted, n == 0));
+      if (n + 1 < frame_count && r.end_cycle >= window_start(n + 1))
+        ant_log::error($sformatf("frame %0d ended in cycle %0d, after frame %0d's line 15 began",
+                                 n, r.end_cycle, n + 1));
+      seen = refine_at[n+1] - refine_at[n];
+      ant_log::info($sformatf("frame %0d ME_EN %0d restarted %0d: %0d refine request cycles", n,
+                              me_pattern[n], r.restarted, seen));
+      if (me_pattern[n] == 1 && n > 0 && seen == 0)
+        ant_log::error($sformatf("frame %0d has ME_EN = 1 and a reference but no refine request", n));
+      if ((me_pattern[n] == 0 || n == 0) && seen != 0)
+        ant_log::error($sformatf("frame %0d: %0d refine request cycles, expected none", n, seen));
+      if (n > 0) report_fill(n);
+    end
+
+    // Each searched frame's own global step, and the object's vector in some frame
+    used = 0;
+    for (int n = 1; n < frame_count; n++)
+    if (me_pattern[n] == 1) begin
+      expect_vector(steps[2*n-2], steps[2*n-1]);
+      used++;
+    end
+    if (used < 4) ant_log::error($sformatf("only %0d frames searched with a reference", used));
+    expect_vector(-object_dx, -object_dy);
+    expect_reference_used(frame_count - 1);
+    expect_counter(ANT_EV_REF_RESTART, 1);
+    expect_counter(ANT_EV_POOL_FULL, 0);
+    expect_counter(ANT_EV_LINE_DROP, 0);
+    expect_counter(ANT_EV_FRAME_DROP, 0);
+    expect_counter(ANT_EV_LINE_MISSING, 0);
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_me(string name, ant_env env);
   case (name)
@@ -229,6 +442,10 @@ function automatic ant_test make_test_me(string name, ant_env env);
     end
     "me_reset_search": begin
       test_me_reset_search t = new(env);
+      return t;
+    end
+    "me_enable_toggle": begin
+      test_me_enable_toggle t = new(env);
       return t;
     end
     default: return null;
