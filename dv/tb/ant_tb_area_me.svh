@@ -221,6 +221,8 @@ endclass
 // 1, 0, 1 and then random values. The scene is a global shift with a textured object that moves
 // on its own. A long read latency keeps the fill behind the input, so every frame after an
 // ME_EN = 0 frame must wait for its own reference rows before its first tile row is searched.
+// In the last 24 line periods of an ME_EN = 0 frame the latency is longer still, so that frame's
+// last reference lines arrive after its last input line.
 class test_me_enable_toggle extends test_motion;
   localparam int OBJECT_WIDTH = 64;
   localparam int OBJECT_HEIGHT = 48;
@@ -230,8 +232,13 @@ class test_me_enable_toggle extends test_motion;
   int object_dx;  // object motion per frame
   int object_dy;
   int period;
+  int lat_min;
+  int lat_max;
+  int tail_min;  // latency at the end of an ME_EN = 0 frame
+  int tail_max;
   ant_sensor_frame frames[$];
   longint unsigned refine_at[$];  // refine count at each frame's window start
+  longint last_beats[$];  // cycle of every RLAST
 
   function new(ant_env e);
     super.new(e);
@@ -240,20 +247,46 @@ class test_me_enable_toggle extends test_motion;
     void'($value$plusargs("ME_WIDTH=%d", cfg.width));
     cfg.derive();
     period = int'(cfg.line_period());
+
+    // The frame timeout also runs while only the output stalls, which the model does not see, so
+    // it is set well above the longest fill stall. The read watchdog is at its largest value.
+    cfg.fto = 128 * period;
+    cfg.rd_wdog = 65535;
   endfunction
 
   // Tile row 0 needs 32 reference lines, which take two read rounds at W = 256 and four at
-  // W = 512 with 16 bursts in flight. The latency puts those rounds past line 15 of a frame while
-  // staying under the read watchdog and within what the line pool absorbs.
+  // W = 512 with 16 bursts in flight. The latency puts those rounds past line 15 of a frame and
+  // stays within what the line pool absorbs.
   virtual function void knobs();
     super.knobs();
-    env.axi.lat_min = (cfg.width == 256) ? 9 * period : 4 * period;
-    env.axi.lat_max = (cfg.width == 256) ? 12 * period : 6 * period;
-    void'($value$plusargs("LAT_MIN=%d", env.axi.lat_min));
-    void'($value$plusargs("LAT_MAX=%d", env.axi.lat_max));
+    lat_min = (cfg.width == 256) ? 9 * period : 4 * period;
+    lat_max = (cfg.width == 256) ? 12 * period : 6 * period;
+    tail_min = 30 * period;
+    tail_max = 40 * period;
+    void'($value$plusargs("LAT_MIN=%d", lat_min));
+    void'($value$plusargs("LAT_MAX=%d", lat_max));
+    void'($value$plusargs("TAIL_MIN=%d", tail_min));
+    void'($value$plusargs("TAIL_MAX=%d", tail_max));
+    env.axi.lat_min = lat_min;
+    env.axi.lat_max = lat_max;
     env.axi.r_gap_percent = 40;
     env.axi.ar_ready_percent = 50;
   endfunction
+
+  // Every line from H-16 on is needed by tile row H/16-2, so a late tail stalls the input for
+  // about 16 line periods, which the pool holds. The next frame opens 55 periods later.
+  task slow_tails();
+    foreach (frames[n]) begin
+      if (n == 0 || me_pattern[n] != 0) continue;
+      env.wait_until(frames[n].start_cycle + longint'(int'(cfg.height) - 24) * frames[n].line_period);
+      env.axi.lat_min = tail_min;
+      env.axi.lat_max = tail_max;
+      env.wait_until(frames[n].start_cycle +
+                     longint'(int'(cfg.height) + frames[n].offset(2)) * frames[n].line_period);
+      env.axi.lat_min = lat_min;
+      env.axi.lat_max = lat_max;
+    end
+  endtask
 
   // SCENE
   // Shift texture for the background, a second texture pasted in a moving rectangle, kept as
@@ -330,22 +363,33 @@ class test_me_enable_toggle extends test_motion;
     end
   endtask
 
-  // Last fill address request of frame n, with its distance from the frame's last input line.
+  // R bursts complete in AR order, so burst k of the log ends at last_beats[k].
+  task watch_reads();
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.sys.rst_n && env.axi_vif.rvalid && env.axi_vif.rready && env.axi_vif.rlast)
+        last_beats.push_back(env.now());
+    end
+  endtask
+
+  // Arrival of frame n's last reference line against the end of its last input line.
   function void report_fill(int n);
     bit [31:0] base = (n % 2 == 0) ? cfg.base_b : cfg.base_a;
     bit [31:0] last = base + 32'(int'(cfg.height) - 1) * 32'(cfg.pitch);
     longint next = (n + 1 < frames.size()) ? frames[n+1].start_cycle : longint'(env.now());
-    longint last_line = frames[n].start_cycle + longint'(int'(cfg.height) - 1 +
+    longint last_line = frames[n].start_cycle + longint'(int'(cfg.height) +
         frames[n].offset(2)) * frames[n].line_period;
-    longint found = -1;
+    longint arrived = -1;
     foreach (env.axi.ar_log[i])
     if (env.axi.ar_log[i].cycle >= frames[n].start_cycle && env.axi.ar_log[i].cycle < next &&
-        env.axi.ar_log[i].addr >= last && env.axi.ar_log[i].addr < last + 32'(2 * cfg.width))
-      found = env.axi.ar_log[i].cycle;
+        env.axi.ar_log[i].addr >= last && env.axi.ar_log[i].addr < last + 32'(2 * cfg.width) &&
+        i < last_beats.size())
+      arrived = last_beats[i];
+    if (arrived < 0) ant_log::error($sformatf("frame %0d: last reference line never read", n));
     ant_log::info($sformatf(
-        "frame %0d ME_EN %0d: last fill request at cycle %0d, %0d cycles %s its last input line",
-        n, me_pattern[n], found, (found >= last_line) ? found - last_line : last_line - found,
-        (found >= last_line) ? "after" : "before"));
+        "frame %0d ME_EN %0d: last reference line in at cycle %0d, %0d cycles %s its last input period ends",
+        n, me_pattern[n], arrived, (arrived >= last_line) ? arrived - last_line : last_line - arrived,
+        (arrived >= last_line) ? "after" : "before"));
   endfunction
 
   virtual task body();
@@ -365,11 +409,14 @@ class test_me_enable_toggle extends test_motion;
       send(frames[n]);
     end
     env.max_cycles = env.now() + longint'(frame_count) * (int'(cfg.height) + 80) * period + 1000000;
-    ant_log::info($sformatf("enable toggle: %s, ME_EN %p, steps %p, object (%0d, %0d), latency %0d to %0d",
-                            cfg.describe(), me_pattern, steps, object_dx, object_dy,
-                            env.axi.lat_min, env.axi.lat_max));
+    ant_log::info($sformatf(
+        "enable toggle: %s, ME_EN %p, steps %p, object (%0d, %0d), latency %0d to %0d, tail %0d to %0d",
+        cfg.describe(), me_pattern, steps, object_dx, object_dy, lat_min, lat_max, tail_min,
+        tail_max));
     fork
       count_refines();
+      slow_tails();
+      watch_reads();
     join_none
 
     // ME_EN of frame n is committed once frame n-1 has opened.
