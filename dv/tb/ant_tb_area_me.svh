@@ -274,7 +274,7 @@ class test_me_enable_toggle extends test_motion;
   endfunction
 
   // Every line from H-16 on is needed by tile row H/16-2, so a late tail stalls the input for
-  // about 16 line periods, which the pool holds. The next frame opens 55 periods later.
+  // about 16 line periods, which the pool holds. The blanking before the next frame is longer.
   task slow_tails();
     foreach (frames[n]) begin
       if (n == 0 || me_pattern[n] != 0) continue;
@@ -372,8 +372,9 @@ class test_me_enable_toggle extends test_motion;
     end
   endtask
 
-  // Arrival of frame n's last reference line against the end of its last input line.
-  function void report_fill(int n);
+  // Arrival of frame n's last reference line against the end of its last input line, in cycles
+  // after it (negative when earlier).
+  function longint report_fill(int n);
     bit [31:0] base = (n % 2 == 0) ? cfg.base_b : cfg.base_a;
     bit [31:0] last = base + 32'(int'(cfg.height) - 1) * 32'(cfg.pitch);
     longint next = (n + 1 < frames.size()) ? frames[n+1].start_cycle : longint'(env.now());
@@ -390,11 +391,13 @@ class test_me_enable_toggle extends test_motion;
         "frame %0d ME_EN %0d: last reference line in at cycle %0d, %0d cycles %s its last input period ends",
         n, me_pattern[n], arrived, (arrived >= last_line) ? arrived - last_line : last_line - arrived,
         (arrived >= last_line) ? "after" : "before"));
+    return arrived - last_line;
   endfunction
 
   virtual task body();
     int frame_count;
     int used;
+    int late_tails = 0;
     longint unsigned seen;
     ant_frame_result_t r;
 
@@ -455,8 +458,17 @@ class test_me_enable_toggle extends test_motion;
         ant_log::error($sformatf("frame %0d has ME_EN = 1 and a reference but no refine request", n));
       if ((me_pattern[n] == 0 || n == 0) && seen != 0)
         ant_log::error($sformatf("frame %0d: %0d refine request cycles, expected none", n, seen));
-      if (n > 0) report_fill(n);
+      if (n > 0 && report_fill(n) > 0 && me_pattern[n] == 0 && n + 1 < frame_count &&
+          me_pattern[n+1] == 1)
+        late_tails++;
     end
+
+    // The stimulus must have produced the case: an ME_EN = 0 frame whose reference lines were
+    // still arriving after its input, followed by a searched frame.
+    if (late_tails == 0)
+      ant_log::error("no ME_EN = 0 frame before a searched frame had its fill end after its input");
+    ant_log::info($sformatf("%0d ME_EN = 0 frames with a late fill before a searched frame",
+                            late_tails));
 
     // Each searched frame's own global step, and the object's vector in some frame
     used = 0;
