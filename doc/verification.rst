@@ -306,6 +306,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - me_full_width
      - W = 3840, H = 64, three frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
      - Every frame matches, two with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
+   * - me_enable_toggle
+     - Twelve frames, W = 256 on even seeds and 512 on odd ones, H = 128, three exposures. ME_EN committed per frame as 0, 1, 0, 1, 1, 0, 1 and then at random, the reference valid from frame 1 on. A texture with a distinct even global step per frame and a 64 x 48 object with its own motion. Read latency of 4 to 12 line periods with R gaps, and 30 to 40 line periods for the reads of the last 24 lines of every ME_EN = 0 frame, so that its fill ends after its last input line (REF_RD_WDOG at 65535, FRAME_TIMEOUT at 128 periods, because the model does not see the output stall that the timeout also counts)
+     - Every frame matches, frame 0 restarted and no later one, refine requests in ME_EN = 1 frames only, each searched frame's global step and object vector reach the denoiser, and at least one ME_EN = 0 frame had its fill end after its input
    * - me_full_frame
      - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
      - As ``me_full_width``
