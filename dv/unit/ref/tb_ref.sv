@@ -264,6 +264,7 @@ module tb_ref;
   bit hang_w = 0;
   bit hang_b = 0;
   bit hang_aw = 0;
+  bit hang_w_only = 0;
   int lat_min = 100;
   int lat_max = 400;
   int stall_pct = 20;
@@ -342,7 +343,7 @@ module tb_ref;
           end
         end
       end
-      wready <= !hang_w && ($urandom_range(99) >= stall_pct);
+      wready <= !hang_w && !hang_w_only && ($urandom_range(99) >= stall_pct);
 
       // B
       if (bvalid && bready) begin
@@ -508,6 +509,26 @@ module tb_ref;
     end
   end
 
+  // WRITE GIVE-UP MONITOR
+  // A new AW must not appear in a write give-up, nor in the cycle before its EV_WR_WDOG pulse,
+  // which is the cycle after the expiry. A hit is an expiry in a cycle in which the write path
+  // would otherwise have decided its next AW.
+  logic wg_aw_q = 0;
+  logic wg_new_aw_q = 0;
+  int wg_hit = 0;
+  wire wg_new_aw = awvalid && !wg_aw_q;
+
+  always @(posedge clk) begin
+    wg_aw_q <= awvalid;
+    wg_new_aw_q <= rst_n && wg_new_aw;
+    if (rst_n && wg_new_aw && dut.u_wr.wr_giveup_q) fail("new AW in the write give-up");
+    if (rst_n && ref_ev[3] && wg_new_aw_q) fail("new AW in the cycle after the write watchdog");
+    if (rst_n && dut.u_wr.wr_wdog_fire && !dut.u_wr.wr_awvalid_q && dut.u_wr.wr_job_in_ready
+        && dut.u_wr.wr_burst_words != 5'd0 && dut.u_wr.wr_avail_q >= {5'd0, dut.u_wr.wr_burst_words}
+        && dut.u_wr.wr_ledger_total < 6'd16)
+      wg_hit++;
+  end
+
   // DECISION RACE MONITOR
   // Records whether a read abort fell in the cycle of a frame's decision.
   bit race_on = 0;
@@ -650,6 +671,17 @@ module tb_ref;
     beats = cur_cfg.width / 4;
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) < 15) @(negedge clk);
+      if (y == hold_line && b == hold_beat) begin
+        longint t0;
+        t0 = cycle;
+        while (dut.u_wr.wr_wdog_cnt_q != 16'(hold_count)) begin
+          if (cycle - t0 > 5000) begin
+            fail("held beat: write watchdog count not reached");
+            break;
+          end
+          @(negedge clk);
+        end
+      end
       tnr_wr_valid = 1;
       for (int k = 0; k < 4; k++) tnr_wr_data[20*k+:20] = new_pix[y][4*b+k];
       tnr_wr_sb = '0;
@@ -670,6 +702,9 @@ module tb_ref;
   // unless hold_next_fs is set. With skip_mc the frame sends no MC or refine request.
   bit hold_next_fs = 0;
   bit skip_mc = 0;
+  int hold_line = -1;  // beat held until the write watchdog count reaches hold_count
+  int hold_beat = 0;
+  int hold_count = 0;
 
   task automatic run_frame(cfg_t c, cfg_t next_c, bit fault, output bit use_ref);
     int par;
@@ -1060,6 +1095,45 @@ module tb_ref;
       run_frame(c, c, 0, use_ref);
       run_frame(c, c, 0, use_ref);
       expect_use("recovered after write watchdog with an AW held", use_ref, 1);
+    end
+
+    // Write watchdog expiry in a cycle in which the next AW would be decided. Only W stops, from
+    // the start of line 10. The line's first burst leaves its beats waiting on W, and the last
+    // beat of the line, which completes the second burst, is held until the watchdog is four
+    // cycles from expiry. The beat reaches the write buffer's count three cycles after it is
+    // taken, so the AW decision it allows falls in the expiry cycle.
+    begin
+      cfg_t cw;
+      longint t0;
+      cw = c;
+      cw.wr_wdog = 200;
+      run_frame(c, cw, 0, use_ref);
+      ev_before = ev_count;
+      wg_hit = 0;
+      hold_line = 10;
+      hold_beat = 79;
+      hold_count = cw.wr_wdog - 4;
+      fork
+        begin
+          wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
+                && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
+          hang_w_only = 1;
+          t0 = cycle;
+          while (ev_count[3] == ev_before[3] && cycle - t0 < 20000) @(negedge clk);
+          repeat (30) @(negedge clk);
+          hang_w_only = 0;
+        end
+      join_none
+      run_frame(cw, c, 0, use_ref);
+      hold_line = -1;
+      wait (hang_w_only == 0);
+      repeat (1000) @(negedge clk);
+      if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count in an AW decision");
+      if (wg_hit != 1) fail($sformatf("%0d write watchdog expiries in an AW decision", wg_hit));
+      run_frame(c, c, 0, use_ref);
+      expect_use("after write watchdog in an AW decision", use_ref, 0);
+      run_frame(c, c, 0, use_ref);
+      expect_use("recovered after write watchdog in an AW decision", use_ref, 1);
     end
 
     // Read watchdog: R stops in the middle of a fill, then recovers.
