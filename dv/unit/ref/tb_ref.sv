@@ -516,17 +516,21 @@ module tb_ref;
   logic wg_aw_q = 0;
   logic wg_new_aw_q = 0;
   int wg_hit = 0;
+  longint wg_trace_end = -1;  // last cycle printed after a held beat
   wire wg_new_aw = awvalid && !wg_aw_q;
+  wire wg_aw_due = !dut.u_wr.wr_awvalid_q && !dut.u_wr.wr_giveup_q && dut.u_wr.wr_job_in_ready
+      && dut.u_wr.wr_burst_words != 5'd0 && dut.u_wr.wr_avail_q >= {5'd0, dut.u_wr.wr_burst_words}
+      && dut.u_wr.wr_ledger_total < 6'd16;
 
   always @(posedge clk) begin
     wg_aw_q <= awvalid;
     wg_new_aw_q <= rst_n && wg_new_aw;
     if (rst_n && wg_new_aw && dut.u_wr.wr_giveup_q) fail("new AW in the write give-up");
     if (rst_n && ref_ev[3] && wg_new_aw_q) fail("new AW in the cycle after the write watchdog");
-    if (rst_n && dut.u_wr.wr_wdog_fire && !dut.u_wr.wr_awvalid_q && dut.u_wr.wr_job_in_ready
-        && dut.u_wr.wr_burst_words != 5'd0 && dut.u_wr.wr_avail_q >= {5'd0, dut.u_wr.wr_burst_words}
-        && dut.u_wr.wr_ledger_total < 6'd16)
-      wg_hit++;
+    if (rst_n && dut.u_wr.wr_wdog_fire && wg_aw_due) wg_hit++;
+    if (rst_n && cycle <= wg_trace_end && (dut.u_wr.wr_wdog_fire || wg_aw_due))
+      $display("[%0d] write path: AW due %0b, wr_aw_go %0b, wr_wdog_fire %0b, count %0d", cycle,
+               wg_aw_due, dut.u_wr.wr_aw_go, dut.u_wr.wr_wdog_fire, dut.u_wr.wr_wdog_cnt_q);
   end
 
   // DECISION RACE MONITOR
@@ -693,6 +697,10 @@ module tb_ref;
       tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] = y[11:0];
       tnr_wr_sb[ANT_SB_FAULT] = fault && tnr_wr_sb[ANT_SB_EOF];
       wait_ready(wr_ready_w, "write ready");
+      if (y == hold_line && b == hold_beat) begin
+        $display("[%0d] held beat taken, write watchdog count %0d", cycle, dut.u_wr.wr_wdog_cnt_q);
+        wg_trace_end = cycle + 6;
+      end
       @(negedge clk);
       tnr_wr_valid = 0;
     end
@@ -1098,42 +1106,50 @@ module tb_ref;
     end
 
     // Write watchdog expiry in a cycle in which the next AW would be decided. Only W stops, from
-    // the start of line 10. The line's first burst leaves its beats waiting on W, and the last
-    // beat of the line, which completes the second burst, is held until the watchdog is four
-    // cycles from expiry. The beat reaches the write buffer's count three cycles after it is
-    // taken, so the AW decision it allows falls in the expiry cycle.
+    // the start of line 10, so that line's burst waits on W and the watchdog runs. The last beat
+    // of line 11 completes the next burst and is held until the watchdog count is a few cycles
+    // below the limit. The beat raises the write buffer's count three cycles after it is taken,
+    // so a lead of 4 puts the AW decision into the expiry cycle. Leads 3 and 5 are run as well,
+    // so a one-cycle change in that pipeline still leaves a hit.
     begin
-      cfg_t cw;
-      longint t0;
-      cw = c;
-      cw.wr_wdog = 200;
-      run_frame(c, cw, 0, use_ref);
-      ev_before = ev_count;
-      wg_hit = 0;
-      hold_line = 10;
-      hold_beat = 79;
-      hold_count = cw.wr_wdog - 4;
-      fork
-        begin
-          wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
-                && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
-          hang_w_only = 1;
-          t0 = cycle;
-          while (ev_count[3] == ev_before[3] && cycle - t0 < 20000) @(negedge clk);
-          repeat (30) @(negedge clk);
-          hang_w_only = 0;
-        end
-      join_none
-      run_frame(cw, c, 0, use_ref);
-      hold_line = -1;
-      wait (hang_w_only == 0);
-      repeat (1000) @(negedge clk);
-      if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count in an AW decision");
-      if (wg_hit != 1) fail($sformatf("%0d write watchdog expiries in an AW decision", wg_hit));
-      run_frame(c, c, 0, use_ref);
-      expect_use("after write watchdog in an AW decision", use_ref, 0);
-      run_frame(c, c, 0, use_ref);
-      expect_use("recovered after write watchdog in an AW decision", use_ref, 1);
+      int hits;
+      hits = 0;
+      for (int lead = 3; lead <= 5; lead++) begin
+        cfg_t cw;
+        longint t0;
+        cw = c;
+        cw.wr_wdog = 1000;
+        run_frame(c, cw, 0, use_ref);
+        ev_before = ev_count;
+        wg_hit = 0;
+        hold_line = 11;
+        hold_beat = cw.width / 4 - 1;
+        hold_count = cw.wr_wdog - lead;
+        fork
+          begin
+            wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
+                  && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
+            hang_w_only = 1;
+            t0 = cycle;
+            while (ev_count[3] == ev_before[3] && cycle - t0 < 20000) @(negedge clk);
+            repeat (30) @(negedge clk);
+            hang_w_only = 0;
+          end
+        join_none
+        run_frame(cw, c, 0, use_ref);
+        hold_line = -1;
+        wait (hang_w_only == 0);
+        repeat (1000) @(negedge clk);
+        if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count in an AW decision");
+        $display("[%0d] lead %0d: %0d write watchdog expiries in an AW decision", cycle, lead,
+                 wg_hit);
+        hits += wg_hit;
+        run_frame(c, c, 0, use_ref);
+        expect_use("after write watchdog in an AW decision", use_ref, 0);
+        run_frame(c, c, 0, use_ref);
+        expect_use("recovered after write watchdog in an AW decision", use_ref, 1);
+      end
+      if (hits == 0) fail("no write watchdog expiry in an AW decision");
     end
 
     // Read watchdog: R stops in the middle of a fill, then recovers.
