@@ -264,6 +264,7 @@ module tb_ref;
   bit hang_w = 0;
   bit hang_b = 0;
   bit hang_aw = 0;
+  bit hang_w_only = 0;
   int lat_min = 100;
   int lat_max = 400;
   int stall_pct = 20;
@@ -342,7 +343,7 @@ module tb_ref;
           end
         end
       end
-      wready <= !hang_w && ($urandom_range(99) >= stall_pct);
+      wready <= !hang_w && !hang_w_only && ($urandom_range(99) >= stall_pct);
 
       // B
       if (bvalid && bready) begin
@@ -508,6 +509,30 @@ module tb_ref;
     end
   end
 
+  // WRITE GIVE-UP MONITOR
+  // A new AW must not appear in a write give-up, nor in the cycle before its EV_WR_WDOG pulse,
+  // which is the cycle after the expiry. A hit is an expiry in a cycle in which the write path
+  // would otherwise have decided its next AW.
+  logic wg_aw_q = 0;
+  logic wg_new_aw_q = 0;
+  int wg_hit = 0;
+  longint wg_trace_end = -1;  // last cycle printed after a held beat
+  wire wg_new_aw = awvalid && !wg_aw_q;
+  wire wg_aw_due = !dut.u_wr.wr_awvalid_q && !dut.u_wr.wr_giveup_q && dut.u_wr.wr_job_in_ready
+      && dut.u_wr.wr_burst_words != 5'd0 && dut.u_wr.wr_avail_q >= {5'd0, dut.u_wr.wr_burst_words}
+      && dut.u_wr.wr_ledger_total < 6'd16;
+
+  always @(posedge clk) begin
+    wg_aw_q <= awvalid;
+    wg_new_aw_q <= rst_n && wg_new_aw;
+    if (rst_n && wg_new_aw && dut.u_wr.wr_giveup_q) fail("new AW in the write give-up");
+    if (rst_n && ref_ev[3] && wg_new_aw_q) fail("new AW in the cycle after the write watchdog");
+    if (rst_n && dut.u_wr.wr_wdog_fire && wg_aw_due) wg_hit++;
+    if (rst_n && cycle <= wg_trace_end && (dut.u_wr.wr_wdog_fire || wg_aw_due))
+      $display("[%0d] write path: AW due %0b, wr_aw_go %0b, wr_wdog_fire %0b, count %0d", cycle,
+               wg_aw_due, dut.u_wr.wr_aw_go, dut.u_wr.wr_wdog_fire, dut.u_wr.wr_wdog_cnt_q);
+  end
+
   // DECISION RACE MONITOR
   // Records whether a read abort fell in the cycle of a frame's decision.
   bit race_on = 0;
@@ -650,6 +675,17 @@ module tb_ref;
     beats = cur_cfg.width / 4;
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) < 15) @(negedge clk);
+      if (y == hold_line && b == hold_beat) begin
+        longint t0;
+        t0 = cycle;
+        while (dut.u_wr.wr_wdog_cnt_q != 16'(hold_count)) begin
+          if (cycle - t0 > 5000) begin
+            fail("held beat: write watchdog count not reached");
+            break;
+          end
+          @(negedge clk);
+        end
+      end
       tnr_wr_valid = 1;
       for (int k = 0; k < 4; k++) tnr_wr_data[20*k+:20] = new_pix[y][4*b+k];
       tnr_wr_sb = '0;
@@ -661,6 +697,10 @@ module tb_ref;
       tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] = y[11:0];
       tnr_wr_sb[ANT_SB_FAULT] = fault && tnr_wr_sb[ANT_SB_EOF];
       wait_ready(wr_ready_w, "write ready");
+      if (y == hold_line && b == hold_beat) begin
+        $display("[%0d] held beat taken, write watchdog count %0d", cycle, dut.u_wr.wr_wdog_cnt_q);
+        wg_trace_end = cycle + 6;
+      end
       @(negedge clk);
       tnr_wr_valid = 0;
     end
@@ -670,6 +710,9 @@ module tb_ref;
   // unless hold_next_fs is set. With skip_mc the frame sends no MC or refine request.
   bit hold_next_fs = 0;
   bit skip_mc = 0;
+  int hold_line = -1;  // beat held until the write watchdog count reaches hold_count
+  int hold_beat = 0;
+  int hold_count = 0;
 
   task automatic run_frame(cfg_t c, cfg_t next_c, bit fault, output bit use_ref);
     int par;
@@ -1060,6 +1103,53 @@ module tb_ref;
       run_frame(c, c, 0, use_ref);
       run_frame(c, c, 0, use_ref);
       expect_use("recovered after write watchdog with an AW held", use_ref, 1);
+    end
+
+    // Write watchdog expiry in a cycle in which the next AW would be decided. Only W stops, from
+    // the start of line 10, so that line's burst waits on W and the watchdog runs. The last beat
+    // of line 11 completes the next burst and is held until the watchdog count is a few cycles
+    // below the limit. The beat raises the write buffer's count three cycles after it is taken,
+    // so a lead of 4 puts the AW decision into the expiry cycle. Leads 3 and 5 are run as well,
+    // so a one-cycle change in that pipeline still leaves a hit.
+    begin
+      int hits;
+      hits = 0;
+      for (int lead = 3; lead <= 5; lead++) begin
+        cfg_t cw;
+        longint t0;
+        cw = c;
+        cw.wr_wdog = 1000;
+        run_frame(c, cw, 0, use_ref);
+        ev_before = ev_count;
+        wg_hit = 0;
+        hold_line = 11;
+        hold_beat = cw.width / 4 - 1;
+        hold_count = cw.wr_wdog - lead;
+        fork
+          begin
+            wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
+                  && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
+            hang_w_only = 1;
+            t0 = cycle;
+            while (ev_count[3] == ev_before[3] && cycle - t0 < 20000) @(negedge clk);
+            repeat (30) @(negedge clk);
+            hang_w_only = 0;
+          end
+        join_none
+        run_frame(cw, c, 0, use_ref);
+        hold_line = -1;
+        wait (hang_w_only == 0);
+        repeat (1000) @(negedge clk);
+        if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count in an AW decision");
+        $display("[%0d] lead %0d: %0d write watchdog expiries in an AW decision", cycle, lead,
+                 wg_hit);
+        hits += wg_hit;
+        run_frame(c, c, 0, use_ref);
+        expect_use("after write watchdog in an AW decision", use_ref, 0);
+        run_frame(c, c, 0, use_ref);
+        expect_use("recovered after write watchdog in an AW decision", use_ref, 1);
+      end
+      if (hits == 0) fail("no write watchdog expiry in an AW decision");
     end
 
     // Read watchdog: R stops in the middle of a fill, then recovers.
