@@ -121,6 +121,7 @@ module ant_mrg (
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c6 = mrg_sb_q[6][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c11 = mrg_sb_q[11][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c15 = mrg_sb_q[15][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
+  wire [ANT_MRG_FC_W-1:0] mrg_fc_c27 = mrg_sb_q[27][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c32 = mrg_sb_q[32][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c34 = mrg_sb_q[34][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -138,7 +139,7 @@ module ant_mrg (
   wire [47:0] mrg_mr_c5;
   wire [14:0] mrg_kr2_c6;
   wire [2:0] mrg_r2z_c6;
-  wire [47:0] mrg_r_c15;
+  wire [47:0] mrg_r_c27;
   wire [47:0] mrg_r_c1;
   wire [59:0] mrg_cf_c34;
 
@@ -158,7 +159,7 @@ module ant_mrg (
       assign mrg_mr_c5[16*e+:16]   = mrg_fc_c5[B+ANT_MRG_FC_MR_LSB+:16];
       assign mrg_kr2_c6[5*e+:5]    = mrg_fc_c6[B+ANT_MRG_FC_KR2_LSB+:5];
       assign mrg_r2z_c6[e]         = mrg_fc_c6[B+ANT_MRG_FC_R2Z_LSB];
-      assign mrg_r_c15[16*e+:16]   = mrg_fc_c15[B+ANT_MRG_FC_R_LSB+:16];
+      assign mrg_r_c27[16*e+:16]   = mrg_fc_c27[B+ANT_MRG_FC_R_LSB+:16];
       assign mrg_r_c1[16*e+:16]    = mrg_fc_c1[B+ANT_MRG_FC_R_LSB+:16];
       assign mrg_cf_c34[20*e+:20]  = mrg_fc_c34[B+ANT_MRG_FC_CF_LSB+:20];
     end
@@ -195,7 +196,7 @@ module ant_mrg (
           .mrg_mk_c11(mrg_fc_c11[ANT_MRG_FC_MK_LSB+:16]),
           .mrg_kk_c11(mrg_fc_c11[ANT_MRG_FC_KK_LSB+:4]),
           .mrg_k2z_c11(mrg_fc_c11[ANT_MRG_FC_K2Z_LSB]),
-          .mrg_r_c15(mrg_r_c15),
+          .mrg_r_c27(mrg_r_c27),
           .mrg_f_c32(mrg_fc_c32[ANT_MRG_FC_F_LSB+:2]),
           .mrg_cf_c34(mrg_cf_c34),
           .mrg_out_s35(mrg_pix_data[ANT_MPIX_W*l+:ANT_MPIX_W])

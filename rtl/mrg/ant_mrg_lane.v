@@ -23,7 +23,7 @@ module ant_mrg_lane (
     input  wire [15:0] mrg_mk_c11,
     input  wire [ 3:0] mrg_kk_c11,
     input  wire        mrg_k2z_c11,
-    input  wire [47:0] mrg_r_c15,
+    input  wire [47:0] mrg_r_c27,
     input  wire [ 1:0] mrg_f_c32,
     input  wire [59:0] mrg_cf_c34,
     output reg  [19:0] mrg_out_s35
@@ -176,10 +176,7 @@ module ant_mrg_lane (
   reg  [47:0] mrg_wn_s16;
   reg  [20:0] mrg_ew_s16;
   reg  [ 2:0] mrg_wz_s16;
-  reg  [83:0] mrg_y_s16;
-  wire [27:0] mrg_y0 = mrg_p_s15[11:0] * mrg_r_c15[15:0];
-  wire [27:0] mrg_y1 = mrg_p_s15[23:12] * mrg_r_c15[31:16];
-  wire [27:0] mrg_y2 = mrg_p_s15[35:24] * mrg_r_c15[47:32];
+  reg  [35:0] mrg_p_s16;
 
   always @(posedge clk) begin
     if (mrg_en) begin
@@ -187,7 +184,7 @@ module ant_mrg_lane (
       mrg_wn_s16   <= mrg_wn_s15;
       mrg_ew_s16   <= mrg_ew_s15;
       mrg_wz_s16   <= mrg_drop;
-      mrg_y_s16    <= {mrg_y2, mrg_y1, mrg_y0};
+      mrg_p_s16    <= mrg_p_s15;
     end
   end
 
@@ -212,12 +209,12 @@ module ant_mrg_lane (
   end
 
   reg [41:0] mrg_wa_s17;
-  reg [83:0] mrg_y_s17;
+  reg [35:0] mrg_p_s17;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_wa_s17 <= mrg_wa;
-      mrg_y_s17  <= mrg_y_s16;
+      mrg_p_s17  <= mrg_p_s16;
     end
   end
 
@@ -230,14 +227,14 @@ module ant_mrg_lane (
   reg [15:0] mrg_w_s18;
   reg [1:0] mrg_big_s18;
   reg [41:0] mrg_wa_s18;
-  reg [83:0] mrg_y_s18;
+  reg [35:0] mrg_p_s18;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_w_s18   <= {2'd0, mrg_wa0} + {2'd0, mrg_wa1} + {2'd0, mrg_wa2};
       mrg_big_s18 <= (mrg_wa2 > mrg_wa01) ? 2'd2 : {1'b0, mrg_big1};
       mrg_wa_s18  <= mrg_wa_s17;
-      mrg_y_s18   <= mrg_y_s17;
+      mrg_p_s18   <= mrg_p_s17;
     end
   end
 
@@ -258,7 +255,7 @@ module ant_mrg_lane (
   reg [ 3:0] mrg_kw_s19;
   reg [ 1:0] mrg_big_s19;
   reg [41:0] mrg_wa_s19;
-  reg [83:0] mrg_y_s19;
+  reg [35:0] mrg_p_s19;
 
   always @(posedge clk) begin
     if (mrg_en) begin
@@ -266,7 +263,7 @@ module ant_mrg_lane (
       mrg_kw_s19  <= mrg_kws;
       mrg_big_s19 <= mrg_big_s18;
       mrg_wa_s19  <= mrg_wa_s18;
-      mrg_y_s19   <= mrg_y_s18;
+      mrg_p_s19   <= mrg_p_s18;
     end
   end
 
@@ -292,7 +289,7 @@ module ant_mrg_lane (
   reg [ 3:0] mrg_kw_d [20:25];
   reg [ 1:0] mrg_big_d[20:25];
   reg [41:0] mrg_wa_d [20:25];
-  reg [83:0] mrg_y_d  [20:25];
+  reg [35:0] mrg_p_d  [20:25];
   integer    d;
 
   always @(posedge clk) begin
@@ -300,12 +297,12 @@ module ant_mrg_lane (
       mrg_kw_d[20]  <= mrg_kw_s19;
       mrg_big_d[20] <= mrg_big_s19;
       mrg_wa_d[20]  <= mrg_wa_s19;
-      mrg_y_d[20]   <= mrg_y_s19;
+      mrg_p_d[20]   <= mrg_p_s19;
       for (d = 21; d <= 25; d = d + 1) begin
         mrg_kw_d[d]  <= mrg_kw_d[d-1];
         mrg_big_d[d] <= mrg_big_d[d-1];
         mrg_wa_d[d]  <= mrg_wa_d[d-1];
-        mrg_y_d[d]   <= mrg_y_d[d-1];
+        mrg_p_d[d]   <= mrg_p_d[d-1];
       end
     end
   end
@@ -314,7 +311,7 @@ module ant_mrg_lane (
   reg [89:0] mrg_pr_s26;
   reg [ 3:0] mrg_kw_s26;
   reg [ 1:0] mrg_big_s26;
-  reg [83:0] mrg_y_s26;
+  reg [35:0] mrg_p_s26;
   integer    n;
 
   always @(posedge clk) begin
@@ -324,7 +321,7 @@ module ant_mrg_lane (
       end
       mrg_kw_s26  <= mrg_kw_d[25];
       mrg_big_s26 <= mrg_big_d[25];
-      mrg_y_s26   <= mrg_y_d[25];
+      mrg_p_s26   <= mrg_p_d[25];
     end
   end
 
@@ -337,13 +334,13 @@ module ant_mrg_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [47:0] mrg_sh_s27;
   reg  [ 1:0] mrg_big_s27;
-  reg  [83:0] mrg_y_s27;
+  reg  [35:0] mrg_p_s27;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_sh_s27  <= {mrg_pr2_shift[15:0], mrg_pr1_shift[15:0], mrg_pr0_shift[15:0]};
       mrg_big_s27 <= mrg_big_s26;
-      mrg_y_s27   <= mrg_y_s26;
+      mrg_p_s27   <= mrg_p_s26;
     end
   end
 
@@ -353,13 +350,16 @@ module ant_mrg_lane (
   wire [15:0] mrg_rest2 = 16'h8000 - mrg_sh_s27[15:0] - mrg_sh_s27[31:16];
   reg  [47:0] mrg_sh_s28;
   reg  [83:0] mrg_y_s28;
+  wire [27:0] mrg_y0 = mrg_p_s27[11:0] * mrg_r_c27[15:0];
+  wire [27:0] mrg_y1 = mrg_p_s27[23:12] * mrg_r_c27[31:16];
+  wire [27:0] mrg_y2 = mrg_p_s27[35:24] * mrg_r_c27[47:32];
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_sh_s28[15:0]  <= (mrg_big_s27 == 2'd0) ? mrg_rest0 : mrg_sh_s27[15:0];
       mrg_sh_s28[31:16] <= (mrg_big_s27 == 2'd1) ? mrg_rest1 : mrg_sh_s27[31:16];
       mrg_sh_s28[47:32] <= (mrg_big_s27 == 2'd2) ? mrg_rest2 : mrg_sh_s27[47:32];
-      mrg_y_s28         <= mrg_y_s27;
+      mrg_y_s28         <= {mrg_y2, mrg_y1, mrg_y0};
     end
   end
 
