@@ -119,6 +119,7 @@ module ant_mrg (
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c2 = mrg_sb_q[2][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c5 = mrg_sb_q[5][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c6 = mrg_sb_q[6][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
+  wire [ANT_MRG_FC_W-1:0] mrg_fc_c7 = mrg_sb_q[7][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c11 = mrg_sb_q[11][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c15 = mrg_sb_q[15][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
   wire [ANT_MRG_FC_W-1:0] mrg_fc_c27 = mrg_sb_q[27][ANT_SB_PAR] ? mrg_fc1 : mrg_fc0;
@@ -140,7 +141,7 @@ module ant_mrg (
   wire [14:0] mrg_kr2_c6;
   wire [2:0] mrg_r2z_c6;
   wire [47:0] mrg_r_c27;
-  wire [47:0] mrg_r_c1;
+  wire [47:0] mrg_r_c7;
   wire [59:0] mrg_cf_c34;
 
   genvar e;
@@ -160,7 +161,7 @@ module ant_mrg (
       assign mrg_kr2_c6[5*e+:5]    = mrg_fc_c6[B+ANT_MRG_FC_KR2_LSB+:5];
       assign mrg_r2z_c6[e]         = mrg_fc_c6[B+ANT_MRG_FC_R2Z_LSB];
       assign mrg_r_c27[16*e+:16]   = mrg_fc_c27[B+ANT_MRG_FC_R_LSB+:16];
-      assign mrg_r_c1[16*e+:16]    = mrg_fc_c1[B+ANT_MRG_FC_R_LSB+:16];
+      assign mrg_r_c7[16*e+:16]    = mrg_fc_c7[B+ANT_MRG_FC_R_LSB+:16];
       assign mrg_cf_c34[20*e+:20]  = mrg_fc_c34[B+ANT_MRG_FC_CF_LSB+:20];
     end
   endgenerate
@@ -192,7 +193,7 @@ module ant_mrg (
           .mrg_mr_c5(mrg_mr_c5),
           .mrg_kr2_c6(mrg_kr2_c6),
           .mrg_r2z_c6(mrg_r2z_c6),
-          .mrg_r_c1(mrg_r_c1),
+          .mrg_r_c7(mrg_r_c7),
           .mrg_mk_c11(mrg_fc_c11[ANT_MRG_FC_MK_LSB+:16]),
           .mrg_kk_c11(mrg_fc_c11[ANT_MRG_FC_KK_LSB+:4]),
           .mrg_k2z_c11(mrg_fc_c11[ANT_MRG_FC_K2Z_LSB]),

@@ -16,18 +16,18 @@ module ant_mrg_expo (
     input  wire [15:0] mrg_mr_c5,
     input  wire [ 4:0] mrg_kr2_c6,
     input  wire        mrg_r2z_c6,
-    input  wire [15:0] mrg_r_c1,
+    input  wire [15:0] mrg_r_c7,
     input  wire [15:0] mrg_mk_c11,
     input  wire [ 3:0] mrg_kk_c11,
     input  wire        mrg_k2z_c11,
     input  wire        mrg_excl_s1,
     input  wire        mrg_test_s1,
     // reference exposure values, selected by the lane
-    input  wire [27:0] mrg_yref_s2,
+    input  wire [27:0] mrg_yref_s8,
     input  wire [15:0] mrg_mvref_s7,
     input  wire [ 5:0] mrg_evref_s7,
     output reg         mrg_satf_s1,
-    output reg  [27:0] mrg_y_s2,
+    output reg  [27:0] mrg_y_s8,
     output reg  [15:0] mrg_mv_s7,
     output reg  [ 5:0] mrg_ev_s7,
     output reg  [11:0] mrg_p_s15,
@@ -282,26 +282,46 @@ module ant_mrg_expo (
     end
   end
 
-  // GHOST TEST, NORMALIZED VALUE
-  reg mrg_test_s2;
+  // GHOST TEST, FLAGS UP TO THE NORMALIZED VALUE
+  // The difference starts from the carried pixel at stage 8 and meets the threshold at stage 13,
+  // to avoid delaying its mantissa and exponent beside the threshold path.
+  reg [7:2] mrg_test_d;
+  reg [7:2] mrg_satf_d;
+  integer q;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_y_s2    <= mrg_p_s1 * mrg_r_c1;
-      mrg_test_s2 <= mrg_test_s1;
+      mrg_test_d[2] <= mrg_test_s1;
+      mrg_satf_d[2] <= mrg_satf_s1;
+      for (q = 3; q <= 7; q = q + 1) begin
+        mrg_test_d[q] <= mrg_test_d[q-1];
+        mrg_satf_d[q] <= mrg_satf_d[q-1];
+      end
+    end
+  end
+
+  // GHOST TEST, NORMALIZED VALUE
+  reg mrg_test_s8;
+  reg mrg_satf_s8;
+
+  always @(posedge clk) begin
+    if (mrg_en) begin
+      mrg_y_s8    <= mrg_p_s7 * mrg_r_c7;
+      mrg_test_s8 <= mrg_test_d[7];
+      mrg_satf_s8 <= mrg_satf_d[7];
     end
   end
 
   // GHOST TEST, DIFFERENCE TO THE REFERENCE
   // A saturated exposure only bounds the value from below, so it is tested only when above.
-  wire mrg_above = (mrg_y_s2 > mrg_yref_s2);
-  reg [27:0] mrg_d_s3;
-  reg mrg_test_s3;
+  wire mrg_above = (mrg_y_s8 > mrg_yref_s8);
+  reg [27:0] mrg_d_s9;
+  reg mrg_test_s9;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_d_s3    <= mrg_above ? mrg_y_s2 - mrg_yref_s2 : mrg_yref_s2 - mrg_y_s2;
-      mrg_test_s3 <= mrg_test_s2 && (mrg_above || !mrg_satf_s2);
+      mrg_d_s9    <= mrg_above ? mrg_y_s8 - mrg_yref_s8 : mrg_yref_s8 - mrg_y_s8;
+      mrg_test_s9 <= mrg_test_s8 && (mrg_above || !mrg_satf_s8);
     end
   end
 
@@ -312,38 +332,38 @@ module ant_mrg_expo (
   always @(*) begin
     mrg_kd = 5'd0;
     for (g = 0; g < 28; g = g + 1) begin
-      if (mrg_d_s3[g]) begin
+      if (mrg_d_s9[g]) begin
         mrg_kd = g[4:0];
       end
     end
   end
 
-  reg [27:0] mrg_d_s4;
-  reg [ 4:0] mrg_kd_s4;
-  reg        mrg_test_s4;
+  reg [27:0] mrg_d_s10;
+  reg [ 4:0] mrg_kd_s10;
+  reg        mrg_test_s10;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_d_s4    <= mrg_d_s3;
-      mrg_kd_s4   <= mrg_kd;
-      mrg_test_s4 <= mrg_test_s3 && (mrg_d_s3 != 28'd0);
+      mrg_d_s10    <= mrg_d_s9;
+      mrg_kd_s10   <= mrg_kd;
+      mrg_test_s10 <= mrg_test_s9 && (mrg_d_s9 != 28'd0);
     end
   end
 
   // GHOST TEST, DIFFERENCE MANTISSA
   // Only the mantissa bits of the normalizing shift are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [43:0] mrg_d_shift = {mrg_d_s4, 16'd0} >> (mrg_kd_s4 + 5'd1);
+  wire [43:0] mrg_d_shift = {mrg_d_s10, 16'd0} >> (mrg_kd_s10 + 5'd1);
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [15:0] mrg_md_s5;
-  reg  [ 4:0] mrg_kd_s5;
-  reg         mrg_test_s5;
+  reg  [15:0] mrg_md_s11;
+  reg  [ 4:0] mrg_kd_s11;
+  reg         mrg_test_s11;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_md_s5   <= mrg_d_shift[15:0];
-      mrg_kd_s5   <= mrg_kd_s4;
-      mrg_test_s5 <= mrg_test_s4;
+      mrg_md_s11   <= mrg_d_shift[15:0];
+      mrg_kd_s11   <= mrg_kd_s10;
+      mrg_test_s11 <= mrg_test_s10;
     end
   end
 
@@ -352,29 +372,29 @@ module ant_mrg_expo (
   // truncation is far below the resolution of the threshold.
   // The low product bits fall below the 16-bit mantissa.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [31:0] mrg_sq_s6;
+  reg [31:0] mrg_sq_s12;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ 4:0] mrg_kd_s6;
-  reg        mrg_test_s6;
+  reg [ 4:0] mrg_kd_s12;
+  reg        mrg_test_s12;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_sq_s6   <= mrg_md_s5 * mrg_md_s5;
-      mrg_kd_s6   <= mrg_kd_s5;
-      mrg_test_s6 <= mrg_test_s5;
+      mrg_sq_s12   <= mrg_md_s11 * mrg_md_s11;
+      mrg_kd_s12   <= mrg_kd_s11;
+      mrg_test_s12 <= mrg_test_s11;
     end
   end
 
   // Exponent plus 46 of the squared difference: 2 kd + t.
-  reg [15:0] mrg_ml_s7;
-  reg [ 6:0] mrg_el_s7;
-  reg        mrg_test_s7;
+  reg [15:0] mrg_ml_s13;
+  reg [ 6:0] mrg_el_s13;
+  reg        mrg_test_s13;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_ml_s7   <= mrg_sq_s6[31] ? mrg_sq_s6[31:16] : mrg_sq_s6[30:15];
-      mrg_el_s7   <= {1'b0, mrg_kd_s6, 1'b0} + (mrg_sq_s6[31] ? 7'd16 : 7'd15);
-      mrg_test_s7 <= mrg_test_s6;
+      mrg_ml_s13   <= mrg_sq_s12[31] ? mrg_sq_s12[31:16] : mrg_sq_s12[30:15];
+      mrg_el_s13   <= {1'b0, mrg_kd_s12, 1'b0} + (mrg_sq_s12[31] ? 7'd16 : 7'd15);
+      mrg_test_s13 <= mrg_test_s12;
     end
   end
 
@@ -384,9 +404,6 @@ module ant_mrg_expo (
   reg [15:0] mrg_mo_s8;
   reg [5:0] mrg_de_s8;
   reg [5:0] mrg_eb_s8;
-  reg [15:0] mrg_ml_s8;
-  reg [6:0] mrg_el_s8;
-  reg mrg_test_s8;
 
   always @(posedge clk) begin
     if (mrg_en) begin
@@ -394,60 +411,39 @@ module ant_mrg_expo (
       mrg_mo_s8   <= mrg_own_big ? mrg_mvref_s7 : mrg_mv_s7;
       mrg_de_s8   <= mrg_own_big ? mrg_ev_s7 - mrg_evref_s7 : mrg_evref_s7 - mrg_ev_s7;
       mrg_eb_s8   <= mrg_own_big ? mrg_ev_s7 : mrg_evref_s7;
-      mrg_ml_s8   <= mrg_ml_s7;
-      mrg_el_s8   <= mrg_el_s7;
-      mrg_test_s8 <= mrg_test_s7;
     end
   end
 
   reg [15:0] mrg_mb_s9;
   reg [15:0] mrg_mo_s9;
   reg [ 5:0] mrg_eb_s9;
-  reg [15:0] mrg_ml_s9;
-  reg [ 6:0] mrg_el_s9;
-  reg        mrg_test_s9;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_mb_s9   <= mrg_mb_s8;
       mrg_mo_s9   <= (mrg_de_s8 >= 6'd16) ? 16'd0 : mrg_mo_s8 >> mrg_de_s8[3:0];
       mrg_eb_s9   <= mrg_eb_s8;
-      mrg_ml_s9   <= mrg_ml_s8;
-      mrg_el_s9   <= mrg_el_s8;
-      mrg_test_s9 <= mrg_test_s8;
     end
   end
 
   // GHOST TEST, VARIANCE SUM
   reg [16:0] mrg_vs_s10;
   reg [ 5:0] mrg_eb_s10;
-  reg [15:0] mrg_ml_s10;
-  reg [ 6:0] mrg_el_s10;
-  reg        mrg_test_s10;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_vs_s10   <= {1'b0, mrg_mb_s9} + {1'b0, mrg_mo_s9};
       mrg_eb_s10   <= mrg_eb_s9;
-      mrg_ml_s10   <= mrg_ml_s9;
-      mrg_el_s10   <= mrg_el_s9;
-      mrg_test_s10 <= mrg_test_s9;
     end
   end
 
   reg [15:0] mrg_msum_s11;
   reg [ 5:0] mrg_es_s11;
-  reg [15:0] mrg_ml_s11;
-  reg [ 6:0] mrg_el_s11;
-  reg        mrg_test_s11;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_msum_s11 <= mrg_vs_s10[16] ? mrg_vs_s10[16:1] : mrg_vs_s10[15:0];
       mrg_es_s11   <= mrg_eb_s10 + {5'd0, mrg_vs_s10[16]};
-      mrg_ml_s11   <= mrg_ml_s10;
-      mrg_el_s11   <= mrg_el_s10;
-      mrg_test_s11 <= mrg_test_s10;
     end
   end
 
@@ -458,18 +454,12 @@ module ant_mrg_expo (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ 6:0] mrg_er_s12;
   reg        mrg_k2z_s12;
-  reg [15:0] mrg_ml_s12;
-  reg [ 6:0] mrg_el_s12;
-  reg        mrg_test_s12;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_tp_s12   <= mrg_msum_s11 * mrg_mk_c11;
       mrg_er_s12   <= {1'b0, mrg_es_s11} + {3'd0, mrg_kk_c11} + 7'd8;
       mrg_k2z_s12  <= mrg_k2z_c11;
-      mrg_ml_s12   <= mrg_ml_s11;
-      mrg_el_s12   <= mrg_el_s11;
-      mrg_test_s12 <= mrg_test_s11;
     end
   end
 
@@ -477,18 +467,12 @@ module ant_mrg_expo (
   reg [15:0] mrg_mt_s13;
   reg [ 6:0] mrg_er_s13;
   reg        mrg_k2z_s13;
-  reg [15:0] mrg_ml_s13;
-  reg [ 6:0] mrg_el_s13;
-  reg        mrg_test_s13;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_mt_s13   <= mrg_tp_s12[31] ? mrg_tp_s12[31:16] : mrg_tp_s12[30:15];
       mrg_er_s13   <= mrg_er_s12 + (mrg_tp_s12[31] ? 7'd16 : 7'd15);
       mrg_k2z_s13  <= mrg_k2z_s12;
-      mrg_ml_s13   <= mrg_ml_s12;
-      mrg_el_s13   <= mrg_el_s12;
-      mrg_test_s13 <= mrg_test_s12;
     end
   end
 

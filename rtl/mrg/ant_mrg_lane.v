@@ -19,7 +19,7 @@ module ant_mrg_lane (
     input  wire [47:0] mrg_mr_c5,
     input  wire [14:0] mrg_kr2_c6,
     input  wire [ 2:0] mrg_r2z_c6,
-    input  wire [47:0] mrg_r_c1,
+    input  wire [47:0] mrg_r_c7,
     input  wire [15:0] mrg_mk_c11,
     input  wire [ 3:0] mrg_kk_c11,
     input  wire        mrg_k2z_c11,
@@ -39,10 +39,10 @@ module ant_mrg_lane (
   wire [ 2:0] mrg_satf_s1;
   wire [ 2:0] mrg_excl_s1;
   wire [ 2:0] mrg_test_s1;
-  wire [83:0] mrg_y_s2;
+  wire [83:0] mrg_y_s8;
   wire [47:0] mrg_mv_s7;
   wire [17:0] mrg_ev_s7;
-  reg  [27:0] mrg_yref_s2;
+  reg  [27:0] mrg_yref_s8;
   reg  [15:0] mrg_mvref_s7;
   reg  [ 5:0] mrg_evref_s7;
   wire [35:0] mrg_p_s15;
@@ -70,17 +70,17 @@ module ant_mrg_lane (
           .mrg_mr_c5   (mrg_mr_c5[16*e+:16]),
           .mrg_kr2_c6  (mrg_kr2_c6[5*e+:5]),
           .mrg_r2z_c6  (mrg_r2z_c6[e]),
-          .mrg_r_c1    (mrg_r_c1[16*e+:16]),
+          .mrg_r_c7    (mrg_r_c7[16*e+:16]),
           .mrg_mk_c11  (mrg_mk_c11),
           .mrg_kk_c11  (mrg_kk_c11),
           .mrg_k2z_c11 (mrg_k2z_c11),
           .mrg_excl_s1 (mrg_excl_s1[e]),
           .mrg_test_s1 (mrg_test_s1[e]),
-          .mrg_yref_s2 (mrg_yref_s2),
+          .mrg_yref_s8 (mrg_yref_s8),
           .mrg_mvref_s7(mrg_mvref_s7),
           .mrg_evref_s7(mrg_evref_s7),
           .mrg_satf_s1 (mrg_satf_s1[e]),
-          .mrg_y_s2    (mrg_y_s2[28*e+:28]),
+          .mrg_y_s8    (mrg_y_s8[28*e+:28]),
           .mrg_mv_s7   (mrg_mv_s7[16*e+:16]),
           .mrg_ev_s7   (mrg_ev_s7[6*e+:6]),
           .mrg_p_s15   (mrg_p_s15[12*e+:12]),
@@ -113,23 +113,23 @@ module ant_mrg_lane (
   assign mrg_test_s1 = (mrg_gen_c1 && !mrg_ref_unt) ? mrg_enabled & ~mrg_unt_s1 & ~mrg_ref_s1 :
       3'd0;
 
-  reg [2:0] mrg_ref_d[2:7];
+  reg [2:0] mrg_ref_d[2:8];
   integer r;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_ref_d[2] <= mrg_ref_s1;
-      for (r = 3; r <= 7; r = r + 1) begin
+      for (r = 3; r <= 8; r = r + 1) begin
         mrg_ref_d[r] <= mrg_ref_d[r-1];
       end
     end
   end
 
   always @(*) begin
-    case (mrg_ref_d[2])
-      3'b010:  mrg_yref_s2 = mrg_y_s2[55:28];
-      3'b100:  mrg_yref_s2 = mrg_y_s2[83:56];
-      default: mrg_yref_s2 = mrg_y_s2[27:0];
+    case (mrg_ref_d[8])
+      3'b010:  mrg_yref_s8 = mrg_y_s8[55:28];
+      3'b100:  mrg_yref_s8 = mrg_y_s8[83:56];
+      default: mrg_yref_s8 = mrg_y_s8[27:0];
     endcase
     case (mrg_ref_d[7])
       3'b010: begin
