@@ -140,7 +140,7 @@ module ant_mrg (
   wire [47:0] mrg_mr_c5;
   wire [14:0] mrg_kr2_c6;
   wire [2:0] mrg_r2z_c6;
-  wire [47:0] mrg_r_c27;
+  wire [31:0] mrg_r_c27;  // exposures 1 and 2, R_0 is fixed at 1.0
   wire [47:0] mrg_r_c7;
   wire [59:0] mrg_cf_c34;
 
@@ -160,9 +160,11 @@ module ant_mrg (
       assign mrg_mr_c5[16*e+:16]   = mrg_fc_c5[B+ANT_MRG_FC_MR_LSB+:16];
       assign mrg_kr2_c6[5*e+:5]    = mrg_fc_c6[B+ANT_MRG_FC_KR2_LSB+:5];
       assign mrg_r2z_c6[e]         = mrg_fc_c6[B+ANT_MRG_FC_R2Z_LSB];
-      assign mrg_r_c27[16*e+:16]   = mrg_fc_c27[B+ANT_MRG_FC_R_LSB+:16];
       assign mrg_r_c7[16*e+:16]    = mrg_fc_c7[B+ANT_MRG_FC_R_LSB+:16];
       assign mrg_cf_c34[20*e+:20]  = mrg_fc_c34[B+ANT_MRG_FC_CF_LSB+:20];
+      if (e > 0) begin : g_ratio
+        assign mrg_r_c27[16*e-16+:16] = mrg_fc_c27[B+ANT_MRG_FC_R_LSB+:16];
+      end
     end
   endgenerate
 

@@ -1,5 +1,7 @@
 // One exposure of one merge pixel: black level, roll-off, variance, weight and ghost test.
-module ant_mrg_expo (
+module ant_mrg_expo #(
+    parameter integer UNIT_RATIO = 0  // ratio fixed at 1.0, as for exposure 0
+) (
     input  wire        clk,
     input  wire        mrg_en,
     input  wire [11:0] mrg_x,
@@ -164,7 +166,7 @@ module ant_mrg_expo (
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_p_s6   <= mrg_p_s5;
-      mrg_pv_s6  <= mrg_msv_s5 * mrg_mr_c5;
+      mrg_pv_s6  <= (UNIT_RATIO != 0) ? {1'b0, mrg_msv_s5, 15'd0} : mrg_msv_s5 * mrg_mr_c5;
       mrg_ksv_s6 <= mrg_ksv_s5;
       mrg_svz_s6 <= mrg_svz_s5;
       mrg_ro_s6  <= mrg_ro_s5;
@@ -173,8 +175,10 @@ module ant_mrg_expo (
 
   // VARIANCE PSEUDO-FLOAT AND CLAMP
   // Exponent plus 15 is ksv + kr2 + t - 39 with t the product's top bit position minus 15.
-  wire [6:0] mrg_ev_sum = {2'd0, mrg_ksv_s6} + {2'd0, mrg_kr2_c6} + (mrg_pv_s6[31] ? 7'd16 : 7'd15);
-  wire mrg_var_one = mrg_svz_s6 || mrg_r2z_c6 || (mrg_ev_sum < 7'd39);
+  wire [4:0] mrg_kr2 = (UNIT_RATIO != 0) ? 5'd16 : mrg_kr2_c6;
+  wire mrg_r2z = (UNIT_RATIO == 0) && mrg_r2z_c6;
+  wire [6:0] mrg_ev_sum = {2'd0, mrg_ksv_s6} + {2'd0, mrg_kr2} + (mrg_pv_s6[31] ? 7'd16 : 7'd15);
+  wire mrg_var_one = mrg_svz_s6 || mrg_r2z || (mrg_ev_sum < 7'd39);
   // The offset exponent never exceeds 36 once the clamp has passed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [6:0] mrg_ev_off = mrg_ev_sum - 7'd39;
@@ -306,7 +310,7 @@ module ant_mrg_expo (
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_y_s8    <= mrg_p_s7 * mrg_r_c7;
+      mrg_y_s8    <= (UNIT_RATIO != 0) ? {8'd0, mrg_p_s7, 8'd0} : mrg_p_s7 * mrg_r_c7;
       mrg_test_s8 <= mrg_test_d[7];
       mrg_satf_s8 <= mrg_satf_d[7];
     end

@@ -23,7 +23,7 @@ module ant_mrg_lane (
     input  wire [15:0] mrg_mk_c11,
     input  wire [ 3:0] mrg_kk_c11,
     input  wire        mrg_k2z_c11,
-    input  wire [47:0] mrg_r_c27,
+    input  wire [31:0] mrg_r_c27,  // exposures 1 and 2
     input  wire [ 1:0] mrg_f_c32,
     input  wire [59:0] mrg_cf_c34,
     output reg  [19:0] mrg_out_s35
@@ -54,7 +54,9 @@ module ant_mrg_lane (
   genvar e;
   generate
     for (e = 0; e < ANT_EXP_N; e = e + 1) begin : g_expo
-      ant_mrg_expo u_expo (
+      ant_mrg_expo #(
+          .UNIT_RATIO((e == 0) ? 1 : 0)
+      ) u_expo (
           .clk         (clk),
           .mrg_en      (mrg_en),
           .mrg_x       (mrg_x[12*e+:12]),
@@ -350,9 +352,9 @@ module ant_mrg_lane (
   wire [15:0] mrg_rest2 = 16'h8000 - mrg_sh_s27[15:0] - mrg_sh_s27[31:16];
   reg  [47:0] mrg_sh_s28;
   reg  [83:0] mrg_y_s28;
-  wire [27:0] mrg_y0 = mrg_p_s27[11:0] * mrg_r_c27[15:0];
-  wire [27:0] mrg_y1 = mrg_p_s27[23:12] * mrg_r_c27[31:16];
-  wire [27:0] mrg_y2 = mrg_p_s27[35:24] * mrg_r_c27[47:32];
+  wire [27:0] mrg_y0 = {8'd0, mrg_p_s27[11:0], 8'd0};
+  wire [27:0] mrg_y1 = mrg_p_s27[23:12] * mrg_r_c27[15:0];
+  wire [27:0] mrg_y2 = mrg_p_s27[35:24] * mrg_r_c27[31:16];
 
   always @(posedge clk) begin
     if (mrg_en) begin
