@@ -162,13 +162,15 @@ module ant_mrg_checker (
 
   assign enabled_s15 = (expn_s15 == 2'd3) ? 3'b111 : (expn_s15 == 2'd2) ? 3'b011 : 3'b001;
 
-  // Every lane keeps an enabled exposure that passes the test, and its weight sum has a leading one.
+  // Every lane keeps an enabled exposure that passes the test. Its weight sum lies in 2^13 to
+  // 3 * 2^14, which the share shift relies on.
   always_comb begin
     for (int l = 0; l < 4; l++) begin
       ghost_ok_s15[l] = (ghost_s15[3*l+:3] & ~enabled_s15) == 3'd0 &&
           (ghost_s15[3*l+:3] & unt_s15) == 3'd0 &&
           (ghost_s15[3*l+:3] | ~enabled_s15) != 3'b111;
-      weight_ok_s18[l] = weight_sum_s18[16*l+:16] != 16'd0;
+      weight_ok_s18[l] = weight_sum_s18[16*l+:16] >= 16'h2000 &&
+          weight_sum_s18[16*l+:16] < 16'hC000;
     end
   end
 
@@ -191,7 +193,7 @@ module ant_mrg_checker (
   endproperty
   a_weight_sum :
   assert property (p_weight_sum)
-  else $error("ant_mrg: zero weight sum");
+  else $error("ant_mrg: weight sum out of range");
 
 endmodule
 

@@ -288,7 +288,9 @@ module ant_mrg_lane (
       .recip_r (mrg_rw_s25)
   );
 
-  reg [ 3:0] mrg_kw_d [20:25];
+  // W lies in 2^13 to 3 * 2^14, so its leading one is bit 13, 14 or 15 and the low two bits
+  // of the position name it.
+  reg [ 1:0] mrg_kw_d [20:25];
   reg [ 1:0] mrg_big_d[20:25];
   reg [41:0] mrg_wa_d [20:25];
   reg [35:0] mrg_p_d  [20:25];
@@ -296,7 +298,7 @@ module ant_mrg_lane (
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_kw_d[20]  <= mrg_kw_s19;
+      mrg_kw_d[20]  <= mrg_kw_s19[1:0];
       mrg_big_d[20] <= mrg_big_s19;
       mrg_wa_d[20]  <= mrg_wa_s19;
       mrg_p_d[20]   <= mrg_p_s19;
@@ -310,17 +312,25 @@ module ant_mrg_lane (
   end
 
   // SHARE PRODUCTS
-  reg [89:0] mrg_pr_s26;
-  reg [ 3:0] mrg_kw_s26;
-  reg [ 1:0] mrg_big_s26;
-  reg [35:0] mrg_p_s26;
-  integer    n;
+  // The share shift is at least 14, so only product bits 14 and up are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [89:0] mrg_pr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [47:0] mrg_pr_s26;
+  reg  [ 1:0] mrg_kw_s26;
+  reg  [ 1:0] mrg_big_s26;
+  reg  [35:0] mrg_p_s26;
+  integer     n;
+
+  always @(*) begin
+    for (n = 0; n < ANT_EXP_N; n = n + 1) begin
+      mrg_pr[30*n+:30] = mrg_wa_d[25][14*n+:14] * mrg_rw_s25;
+    end
+  end
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      for (n = 0; n < ANT_EXP_N; n = n + 1) begin
-        mrg_pr_s26[30*n+:30] <= mrg_wa_d[25][14*n+:14] * mrg_rw_s25;
-      end
+      mrg_pr_s26  <= {mrg_pr[89:74], mrg_pr[59:44], mrg_pr[29:14]};
       mrg_kw_s26  <= mrg_kw_d[25];
       mrg_big_s26 <= mrg_big_d[25];
       mrg_p_s26   <= mrg_p_d[25];
@@ -328,19 +338,17 @@ module ant_mrg_lane (
   end
 
   // SHARES
-  // A share never exceeds 32768, so the upper bits are always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [29:0] mrg_pr0_shift = mrg_pr_s26[29:0] >> ({1'b0, mrg_kw_s26} + 5'd1);
-  wire [29:0] mrg_pr1_shift = mrg_pr_s26[59:30] >> ({1'b0, mrg_kw_s26} + 5'd1);
-  wire [29:0] mrg_pr2_shift = mrg_pr_s26[89:60] >> ({1'b0, mrg_kw_s26} + 5'd1);
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 1:0] mrg_share_shift = mrg_kw_s26 - 2'd1;
+  wire [15:0] mrg_pr0_shift = mrg_pr_s26[15:0] >> mrg_share_shift;
+  wire [15:0] mrg_pr1_shift = mrg_pr_s26[31:16] >> mrg_share_shift;
+  wire [15:0] mrg_pr2_shift = mrg_pr_s26[47:32] >> mrg_share_shift;
   reg  [47:0] mrg_sh_s27;
   reg  [ 1:0] mrg_big_s27;
   reg  [35:0] mrg_p_s27;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_sh_s27  <= {mrg_pr2_shift[15:0], mrg_pr1_shift[15:0], mrg_pr0_shift[15:0]};
+      mrg_sh_s27  <= {mrg_pr2_shift, mrg_pr1_shift, mrg_pr0_shift};
       mrg_big_s27 <= mrg_big_s26;
       mrg_p_s27   <= mrg_p_s26;
     end
