@@ -19,11 +19,11 @@ module ant_mrg_lane (
     input  wire [47:0] mrg_mr_c5,
     input  wire [14:0] mrg_kr2_c6,
     input  wire [ 2:0] mrg_r2z_c6,
-    input  wire [47:0] mrg_r_c1,
+    input  wire [47:0] mrg_r_c7,
     input  wire [15:0] mrg_mk_c11,
     input  wire [ 3:0] mrg_kk_c11,
     input  wire        mrg_k2z_c11,
-    input  wire [47:0] mrg_r_c15,
+    input  wire [31:0] mrg_r_c27,  // exposures 1 and 2
     input  wire [ 1:0] mrg_f_c32,
     input  wire [59:0] mrg_cf_c34,
     output reg  [19:0] mrg_out_s35
@@ -39,10 +39,10 @@ module ant_mrg_lane (
   wire [ 2:0] mrg_satf_s1;
   wire [ 2:0] mrg_excl_s1;
   wire [ 2:0] mrg_test_s1;
-  wire [83:0] mrg_y_s2;
+  wire [83:0] mrg_y_s8;
   wire [47:0] mrg_mv_s7;
   wire [17:0] mrg_ev_s7;
-  reg  [27:0] mrg_yref_s2;
+  reg  [27:0] mrg_yref_s8;
   reg  [15:0] mrg_mvref_s7;
   reg  [ 5:0] mrg_evref_s7;
   wire [35:0] mrg_p_s15;
@@ -54,7 +54,9 @@ module ant_mrg_lane (
   genvar e;
   generate
     for (e = 0; e < ANT_EXP_N; e = e + 1) begin : g_expo
-      ant_mrg_expo u_expo (
+      ant_mrg_expo #(
+          .UNIT_RATIO((e == 0) ? 1 : 0)
+      ) u_expo (
           .clk         (clk),
           .mrg_en      (mrg_en),
           .mrg_x       (mrg_x[12*e+:12]),
@@ -70,17 +72,17 @@ module ant_mrg_lane (
           .mrg_mr_c5   (mrg_mr_c5[16*e+:16]),
           .mrg_kr2_c6  (mrg_kr2_c6[5*e+:5]),
           .mrg_r2z_c6  (mrg_r2z_c6[e]),
-          .mrg_r_c1    (mrg_r_c1[16*e+:16]),
+          .mrg_r_c7    (mrg_r_c7[16*e+:16]),
           .mrg_mk_c11  (mrg_mk_c11),
           .mrg_kk_c11  (mrg_kk_c11),
           .mrg_k2z_c11 (mrg_k2z_c11),
           .mrg_excl_s1 (mrg_excl_s1[e]),
           .mrg_test_s1 (mrg_test_s1[e]),
-          .mrg_yref_s2 (mrg_yref_s2),
+          .mrg_yref_s8 (mrg_yref_s8),
           .mrg_mvref_s7(mrg_mvref_s7),
           .mrg_evref_s7(mrg_evref_s7),
           .mrg_satf_s1 (mrg_satf_s1[e]),
-          .mrg_y_s2    (mrg_y_s2[28*e+:28]),
+          .mrg_y_s8    (mrg_y_s8[28*e+:28]),
           .mrg_mv_s7   (mrg_mv_s7[16*e+:16]),
           .mrg_ev_s7   (mrg_ev_s7[6*e+:6]),
           .mrg_p_s15   (mrg_p_s15[12*e+:12]),
@@ -113,23 +115,23 @@ module ant_mrg_lane (
   assign mrg_test_s1 = (mrg_gen_c1 && !mrg_ref_unt) ? mrg_enabled & ~mrg_unt_s1 & ~mrg_ref_s1 :
       3'd0;
 
-  reg [2:0] mrg_ref_d[2:7];
+  reg [2:0] mrg_ref_d[2:8];
   integer r;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_ref_d[2] <= mrg_ref_s1;
-      for (r = 3; r <= 7; r = r + 1) begin
+      for (r = 3; r <= 8; r = r + 1) begin
         mrg_ref_d[r] <= mrg_ref_d[r-1];
       end
     end
   end
 
   always @(*) begin
-    case (mrg_ref_d[2])
-      3'b010:  mrg_yref_s2 = mrg_y_s2[55:28];
-      3'b100:  mrg_yref_s2 = mrg_y_s2[83:56];
-      default: mrg_yref_s2 = mrg_y_s2[27:0];
+    case (mrg_ref_d[8])
+      3'b010:  mrg_yref_s8 = mrg_y_s8[55:28];
+      3'b100:  mrg_yref_s8 = mrg_y_s8[83:56];
+      default: mrg_yref_s8 = mrg_y_s8[27:0];
     endcase
     case (mrg_ref_d[7])
       3'b010: begin
@@ -176,10 +178,7 @@ module ant_mrg_lane (
   reg  [47:0] mrg_wn_s16;
   reg  [20:0] mrg_ew_s16;
   reg  [ 2:0] mrg_wz_s16;
-  reg  [83:0] mrg_y_s16;
-  wire [27:0] mrg_y0 = mrg_p_s15[11:0] * mrg_r_c15[15:0];
-  wire [27:0] mrg_y1 = mrg_p_s15[23:12] * mrg_r_c15[31:16];
-  wire [27:0] mrg_y2 = mrg_p_s15[35:24] * mrg_r_c15[47:32];
+  reg  [35:0] mrg_p_s16;
 
   always @(posedge clk) begin
     if (mrg_en) begin
@@ -187,7 +186,7 @@ module ant_mrg_lane (
       mrg_wn_s16   <= mrg_wn_s15;
       mrg_ew_s16   <= mrg_ew_s15;
       mrg_wz_s16   <= mrg_drop;
-      mrg_y_s16    <= {mrg_y2, mrg_y1, mrg_y0};
+      mrg_p_s16    <= mrg_p_s15;
     end
   end
 
@@ -212,12 +211,12 @@ module ant_mrg_lane (
   end
 
   reg [41:0] mrg_wa_s17;
-  reg [83:0] mrg_y_s17;
+  reg [35:0] mrg_p_s17;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_wa_s17 <= mrg_wa;
-      mrg_y_s17  <= mrg_y_s16;
+      mrg_p_s17  <= mrg_p_s16;
     end
   end
 
@@ -230,14 +229,14 @@ module ant_mrg_lane (
   reg [15:0] mrg_w_s18;
   reg [1:0] mrg_big_s18;
   reg [41:0] mrg_wa_s18;
-  reg [83:0] mrg_y_s18;
+  reg [35:0] mrg_p_s18;
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_w_s18   <= {2'd0, mrg_wa0} + {2'd0, mrg_wa1} + {2'd0, mrg_wa2};
       mrg_big_s18 <= (mrg_wa2 > mrg_wa01) ? 2'd2 : {1'b0, mrg_big1};
       mrg_wa_s18  <= mrg_wa_s17;
-      mrg_y_s18   <= mrg_y_s17;
+      mrg_p_s18   <= mrg_p_s17;
     end
   end
 
@@ -258,7 +257,7 @@ module ant_mrg_lane (
   reg [ 3:0] mrg_kw_s19;
   reg [ 1:0] mrg_big_s19;
   reg [41:0] mrg_wa_s19;
-  reg [83:0] mrg_y_s19;
+  reg [35:0] mrg_p_s19;
 
   always @(posedge clk) begin
     if (mrg_en) begin
@@ -266,7 +265,7 @@ module ant_mrg_lane (
       mrg_kw_s19  <= mrg_kws;
       mrg_big_s19 <= mrg_big_s18;
       mrg_wa_s19  <= mrg_wa_s18;
-      mrg_y_s19   <= mrg_y_s18;
+      mrg_p_s19   <= mrg_p_s18;
     end
   end
 
@@ -289,61 +288,69 @@ module ant_mrg_lane (
       .recip_r (mrg_rw_s25)
   );
 
-  reg [ 3:0] mrg_kw_d [20:25];
+  // W lies in 2^13 to 3 * 2^14, so its leading one is bit 13, 14 or 15 and the low two bits
+  // of the position name it.
+  reg [ 1:0] mrg_kw_d [20:25];
   reg [ 1:0] mrg_big_d[20:25];
   reg [41:0] mrg_wa_d [20:25];
-  reg [83:0] mrg_y_d  [20:25];
+  reg [35:0] mrg_p_d  [20:25];
   integer    d;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_kw_d[20]  <= mrg_kw_s19;
+      mrg_kw_d[20]  <= mrg_kw_s19[1:0];
       mrg_big_d[20] <= mrg_big_s19;
       mrg_wa_d[20]  <= mrg_wa_s19;
-      mrg_y_d[20]   <= mrg_y_s19;
+      mrg_p_d[20]   <= mrg_p_s19;
       for (d = 21; d <= 25; d = d + 1) begin
         mrg_kw_d[d]  <= mrg_kw_d[d-1];
         mrg_big_d[d] <= mrg_big_d[d-1];
         mrg_wa_d[d]  <= mrg_wa_d[d-1];
-        mrg_y_d[d]   <= mrg_y_d[d-1];
+        mrg_p_d[d]   <= mrg_p_d[d-1];
       end
     end
   end
 
   // SHARE PRODUCTS
-  reg [89:0] mrg_pr_s26;
-  reg [ 3:0] mrg_kw_s26;
-  reg [ 1:0] mrg_big_s26;
-  reg [83:0] mrg_y_s26;
-  integer    n;
+  // The share shift is at least 14, so only product bits 14 and up are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [89:0] mrg_pr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [47:0] mrg_pr_s26;
+  reg  [ 1:0] mrg_kw_s26;
+  reg  [ 1:0] mrg_big_s26;
+  reg  [35:0] mrg_p_s26;
+  integer     n;
+
+  always @(*) begin
+    for (n = 0; n < ANT_EXP_N; n = n + 1) begin
+      mrg_pr[30*n+:30] = mrg_wa_d[25][14*n+:14] * mrg_rw_s25;
+    end
+  end
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      for (n = 0; n < ANT_EXP_N; n = n + 1) begin
-        mrg_pr_s26[30*n+:30] <= mrg_wa_d[25][14*n+:14] * mrg_rw_s25;
-      end
+      mrg_pr_s26  <= {mrg_pr[89:74], mrg_pr[59:44], mrg_pr[29:14]};
       mrg_kw_s26  <= mrg_kw_d[25];
       mrg_big_s26 <= mrg_big_d[25];
-      mrg_y_s26   <= mrg_y_d[25];
+      mrg_p_s26   <= mrg_p_d[25];
     end
   end
 
   // SHARES
-  // A share never exceeds 32768, so the upper bits are always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [29:0] mrg_pr0_shift = mrg_pr_s26[29:0] >> ({1'b0, mrg_kw_s26} + 5'd1);
-  wire [29:0] mrg_pr1_shift = mrg_pr_s26[59:30] >> ({1'b0, mrg_kw_s26} + 5'd1);
-  wire [29:0] mrg_pr2_shift = mrg_pr_s26[89:60] >> ({1'b0, mrg_kw_s26} + 5'd1);
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 1:0] mrg_share_shift = mrg_kw_s26 - 2'd1;
+  wire [15:0] mrg_pr0_shift = mrg_pr_s26[15:0] >> mrg_share_shift;
+  wire [15:0] mrg_pr1_shift = mrg_pr_s26[31:16] >> mrg_share_shift;
+  wire [15:0] mrg_pr2_shift = mrg_pr_s26[47:32] >> mrg_share_shift;
   reg  [47:0] mrg_sh_s27;
   reg  [ 1:0] mrg_big_s27;
-  reg  [83:0] mrg_y_s27;
+  reg  [35:0] mrg_p_s27;
 
   always @(posedge clk) begin
     if (mrg_en) begin
-      mrg_sh_s27  <= {mrg_pr2_shift[15:0], mrg_pr1_shift[15:0], mrg_pr0_shift[15:0]};
+      mrg_sh_s27  <= {mrg_pr2_shift, mrg_pr1_shift, mrg_pr0_shift};
       mrg_big_s27 <= mrg_big_s26;
-      mrg_y_s27   <= mrg_y_s26;
+      mrg_p_s27   <= mrg_p_s26;
     end
   end
 
@@ -353,13 +360,16 @@ module ant_mrg_lane (
   wire [15:0] mrg_rest2 = 16'h8000 - mrg_sh_s27[15:0] - mrg_sh_s27[31:16];
   reg  [47:0] mrg_sh_s28;
   reg  [83:0] mrg_y_s28;
+  wire [27:0] mrg_y0 = {8'd0, mrg_p_s27[11:0], 8'd0};
+  wire [27:0] mrg_y1 = mrg_p_s27[23:12] * mrg_r_c27[15:0];
+  wire [27:0] mrg_y2 = mrg_p_s27[35:24] * mrg_r_c27[31:16];
 
   always @(posedge clk) begin
     if (mrg_en) begin
       mrg_sh_s28[15:0]  <= (mrg_big_s27 == 2'd0) ? mrg_rest0 : mrg_sh_s27[15:0];
       mrg_sh_s28[31:16] <= (mrg_big_s27 == 2'd1) ? mrg_rest1 : mrg_sh_s27[31:16];
       mrg_sh_s28[47:32] <= (mrg_big_s27 == 2'd2) ? mrg_rest2 : mrg_sh_s27[47:32];
-      mrg_y_s28         <= mrg_y_s27;
+      mrg_y_s28         <= {mrg_y2, mrg_y1, mrg_y0};
     end
   end
 
