@@ -20,35 +20,31 @@ module ant_mrg_recip (
   end
 
   // ERROR PRODUCT
-  // The product stays within 2^24 of 2^31 for every mantissa, so its low 25 bits fix it and
-  // the upper bits are not formed. A zero mantissa gives a zero deviation, as with all bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] recip_p = recip_m_s1 * recip_t_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [24:0] recip_p_s2;
-  reg  [15:0] recip_t_s2;
+  reg [31:0] recip_p_s2;
+  reg [15:0] recip_t_s2;
 
   always @(posedge clk) begin
     if (recip_en) begin
-      recip_p_s2 <= recip_p[24:0];
+      recip_p_s2 <= recip_m_s1 * recip_t_s1;
       recip_t_s2 <= recip_t_s1;
     end
   end
 
   // DEVIATION FROM ONE
-  // 2^31 - p in 25-bit two's complement. Bits below 9 are dropped by the shift.
+  // The deviation stays inside +/-2^24 for every mantissa, so 33 bits hold it and the
+  // shifted value fits a 15-bit magnitude. Bits below 9 are dropped by the shift.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [24:0] recip_dev = 25'd0 - recip_p_s2;
+  wire [32:0] recip_dev = {2'b01, 31'd0} - {1'b0, recip_p_s2};
+  wire [23:0] recip_dev_neg = ~recip_dev[32:9];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [14:0] recip_dev_neg = ~recip_dev[23:9];
   reg         recip_neg_s3;
   reg  [14:0] recip_mag_s3;
   reg  [15:0] recip_t_s3;
 
   always @(posedge clk) begin
     if (recip_en) begin
-      recip_neg_s3 <= recip_dev[24];
-      recip_mag_s3 <= recip_dev[24] ? recip_dev_neg + 15'd1 : recip_dev[23:9];
+      recip_neg_s3 <= recip_dev[32];
+      recip_mag_s3 <= recip_dev[32] ? recip_dev_neg[14:0] + 15'd1 : recip_dev[23:9];
       recip_t_s3   <= recip_t_s2;
     end
   end
