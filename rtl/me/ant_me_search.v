@@ -212,12 +212,24 @@ module ant_me_search (
   // FILL STREAM REGISTER
   // The fill arrives straight from the reference unit's flops, which have a
   // large fanout, so every field is registered here before any logic of ours.
+  // Only the greens are kept, behind a single line-parity mux.
   // The last-word flag is taken against the width of the arrival cycle.
   reg fill_valid_q;
   reg fill_last_q;
   reg [ANT_Y_W-1:0] fill_line_q;
   reg [ANT_BAND_ADDR_W-1:0] fill_word_q;
-  reg [ANT_AXI_DATA_W-1:0] fill_data_q;
+  reg [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens_q;
+  wire [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens;
+
+  // Even lines hold green at odd pixels, odd lines at even pixels.
+  genvar green_index;
+  generate
+    for (green_index = 0; green_index < ANT_ME_GREENS; green_index = green_index + 1) begin : g_fill
+      assign fill_greens[green_index*ANT_CPIX_W+:ANT_CPIX_W] = ref_fill_line[0]
+          ? ref_fill_data[(2*green_index)*ANT_CPIX_W+:ANT_CPIX_W]
+          : ref_fill_data[(2*green_index+1)*ANT_CPIX_W+:ANT_CPIX_W];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,14 +244,13 @@ module ant_me_search (
       fill_last_q <= (ref_fill_word == in_width_q[ANT_X_W-1:4] - 1'b1);
       fill_line_q <= ref_fill_line;
       fill_word_q <= ref_fill_word;
-      fill_data_q <= ref_fill_data;
+      fill_greens_q <= fill_greens;
     end
   end
 
   // REFERENCE BINNING
   wire fill_take;
   wire fill_stop;
-  wire [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens;
   wire ref_out_valid;
   wire [ANT_ME_BCOL_W-1:0] ref_out_row;
   wire [ANT_ME_TILE_W-1:0] ref_out_word;
@@ -249,15 +260,6 @@ module ant_me_search (
   assign fill_take = fill_valid_q && (fill_word_q != ANT_ME_FILL_STOP);
   assign fill_stop = fill_valid_q && (fill_word_q == ANT_ME_FILL_STOP);
 
-  genvar green_index;
-  generate
-    for (green_index = 0; green_index < ANT_ME_GREENS; green_index = green_index + 1) begin : g_fill
-      assign fill_greens[green_index*ANT_CPIX_W+:ANT_CPIX_W] = fill_line_q[0]
-          ? fill_data_q[(2*green_index)*ANT_CPIX_W+:ANT_CPIX_W]
-          : fill_data_q[(2*green_index+1)*ANT_CPIX_W+:ANT_CPIX_W];
-    end
-  endgenerate
-
   ant_me_bin u_ref_bin (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -265,7 +267,7 @@ module ant_me_search (
       .bin_in_line  (fill_line_q),
       .bin_in_word  (fill_word_q),
       .bin_in_last  (fill_last_q),
-      .bin_in_green (fill_greens),
+      .bin_in_green (fill_greens_q),
       .bin_out_valid(ref_out_valid),
       .bin_out_row  (ref_out_row),
       .bin_out_word (ref_out_word),
