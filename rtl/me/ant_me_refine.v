@@ -397,16 +397,10 @@ module ant_me_refine (
   reg [ANT_CPIX_W-1:0] cur_s2[0:1][0:2][0:7];
   reg kval_s2[0:1][0:2];
   reg [6:0] col_index[0:ANT_ME_RF_COLS-1];
-  reg [5:0] cur_line[0:1][0:2];
 
   always @(*) begin
     for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
       col_index[i] = {1'b0, s1_cstep, 2'b00} + {2'b00, i[4:0]} - 7'd2;
-    end
-    for (r = 0; r < 2; r = r + 1) begin
-      for (e = 0; e < 3; e = e + 1) begin
-        cur_line[r][e] = {1'b0, ctl_m_q[1], 1'b0} + {5'd0, r[0]} - {3'd0, e[1:0], 1'b0};
-      end
     end
   end
 
@@ -424,10 +418,24 @@ module ant_me_refine (
           sel_s2[r][i] <= row_s1[r][col_index[i][5:0]*ANT_CPIX_W+:ANT_CPIX_W];
         end
       end
-      for (e = 0; e < 3; e = e + 1) begin
-        kval_s2[r][e] <= !cur_line[r][e][5] && !cur_line[r][e][4];
+    end
+  end
+
+  // Row e of response m compares current line 2m + r - 2e, which row 0 read
+  // e responses earlier, so only row 0 reads the buffer and the others shift
+  // on responses. A tile's first response marks the shifted rows invalid.
+  always @(posedge clk) begin
+    if (ctl_valid_q[1]) begin
+      for (r = 0; r < 2; r = r + 1) begin
+        kval_s2[r][0] <= !ctl_m_q[1][3];
         for (i = 0; i < 8; i = i + 1) begin
-          cur_s2[r][e][i] <= cur_q[s1_buf][cur_line[r][e][3:0]][i];
+          cur_s2[r][0][i] <= cur_q[s1_buf][{ctl_m_q[1][2:0], r[0]}][i];
+        end
+        for (e = 1; e < 3; e = e + 1) begin
+          kval_s2[r][e] <= (ctl_m_q[1] != 4'd0) && kval_s2[r][e-1];
+          for (i = 0; i < 8; i = i + 1) begin
+            cur_s2[r][e][i] <= cur_s2[r][e-1][i];
+          end
         end
       end
     end
