@@ -90,6 +90,7 @@ module ant_me_refine (
   integer x;
   integer r;
   integer l;
+  integer c;
 
   // ROW VALUES
   reg [ANT_ME_TILE_W-1:0] ty_q;
@@ -390,33 +391,43 @@ module ant_me_refine (
   // STAGE 2, COLUMNS AND CURRENT LINES
   // Column i of a selected row is response column cx + 14 + i, so candidate
   // ex reads green j at i = j + ex + 2.
+  localparam integer PAD_COLS = ANT_ME_RF_PIX + 4;
   wire [ANT_MV_W-1:0] s1_cx;
   wire s1_buf;
   wire [3:0] s1_cstep;
+  wire [PAD_COLS*ANT_CPIX_W-1:0] pad_s1[0:1];
   reg [ANT_CPIX_W-1:0] sel_s2[0:1][0:ANT_ME_RF_COLS-1];
   reg [ANT_CPIX_W-1:0] cur_s2[0:1][0:2][0:7];
   reg kval_s2[0:1][0:2];
-  reg [6:0] col_index[0:ANT_ME_RF_COLS-1];
-
-  always @(*) begin
-    for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
-      col_index[i] = {1'b0, s1_cstep, 2'b00} + {2'b00, i[4:0]} - 7'd2;
-    end
-  end
+  reg [ANT_CPIX_W-1:0] sel_col[0:1][0:ANT_ME_RF_COLS-1];
 
   assign s1_cx = ctl_tag_q[1][ANT_ME_TILE_W+:ANT_MV_W];
   assign s1_buf = ctl_tag_q[1][TAG_W-1];
   assign s1_cstep = s1_cx[5:2] + 4'd4;
 
+  // Columns outside the response only feed candidates beyond +/-16, so two
+  // zero columns pad each side. cx is a multiple of 4 in -16 to 16, which
+  // leaves nine column offsets instead of a shifter over all 48.
+  assign pad_s1[0] = {{(2 * ANT_CPIX_W) {1'b0}}, row_s1[0], {(2 * ANT_CPIX_W) {1'b0}}};
+  assign pad_s1[1] = {{(2 * ANT_CPIX_W) {1'b0}}, row_s1[1], {(2 * ANT_CPIX_W) {1'b0}}};
+
+  always @(*) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
+        sel_col[r][i] = {ANT_CPIX_W{1'b0}};
+        for (c = 0; c < 9; c = c + 1) begin
+          if (s1_cstep == c[3:0]) begin
+            sel_col[r][i] = pad_s1[r][(4*c+i)*ANT_CPIX_W+:ANT_CPIX_W];
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (r = 0; r < 2; r = r + 1) begin
       for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
-        // Columns left of the response only feed candidates beyond +/-16.
-        if (col_index[i][6] || (col_index[i][5:0] > 6'd47)) begin
-          sel_s2[r][i] <= {ANT_CPIX_W{1'b0}};
-        end else begin
-          sel_s2[r][i] <= row_s1[r][col_index[i][5:0]*ANT_CPIX_W+:ANT_CPIX_W];
-        end
+        sel_s2[r][i] <= sel_col[r][i];
       end
     end
   end
