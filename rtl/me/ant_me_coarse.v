@@ -302,51 +302,38 @@ module ant_me_coarse (
     end
   endgenerate
 
-  // STAGED WORDS
-  reg [ANT_ME_BWORD_W-1:0] stage_q[0:2][0:ANT_ME_WIN-1];
-  reg [ANT_ME_BWORD_W-1:0] cur_stage_q[0:3];
-
-  always @(posedge clk) begin
-    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
-      if (read_ev_q[0]) stage_q[0][i] <= ref_rdata[row_bank_q[i]];
-      if (read_ev_q[1]) stage_q[1][i] <= ref_rdata[row_bank_q[i]];
-      if (read_ev_q[2]) stage_q[2][i] <= ref_rdata[row_bank_q[i]];
-    end
-    if (read_ev_q[0]) begin
-      for (a = 0; a < 4; a = a + 1) begin
-        cur_stage_q[a] <= cur_rdata[a];
-      end
-    end
-  end
-
   // WINDOW
-  // Loaded once per tile, then shifted up one row per cycle so that rows 0
-  // to 3 always hold the candidate row being summed.
+  // Column p is loaded from the word that holds it as that word is read,
+  // and the current block row with the first word. Then the window shifts up
+  // one row per cycle so that rows 0 to 3 always hold the candidate row being
+  // summed. It holds from the first read to the start of the feed.
   reg [ANT_ME_BVAL_W-1:0] win_q[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
   reg [ANT_ME_BVAL_W-1:0] cur_q[0:3][0:3];
-  reg [ANT_ME_BWORD_W-1:0] pick_word[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
+  reg [ANT_ME_BWORD_W-1:0] ref_row[0:ANT_ME_WIN-1];
 
   always @(*) begin
     for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
-      for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
-        pick_word[i][p] = stage_q[col_map_q[p][3:2]][i];
-      end
+      ref_row[i] = ref_rdata[row_bank_q[i]];
     end
   end
 
   always @(posedge clk) begin
-    if (read_ev_q[3]) begin
+    if (|read_ev_q[2:0]) begin
       for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
         for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
-          win_q[i][p] <= pick_word[i][p][col_map_q[p][1:0]*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+          if (read_ev_q[col_map_q[p][3:2]]) begin
+            win_q[i][p] <= ref_row[i][col_map_q[p][1:0]*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+          end
         end
       end
-      for (a = 0; a < 4; a = a + 1) begin
-        for (b = 0; b < 4; b = b + 1) begin
-          cur_q[a][b] <= cur_stage_q[a][b*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+      if (read_ev_q[0]) begin
+        for (a = 0; a < 4; a = a + 1) begin
+          for (b = 0; b < 4; b = b + 1) begin
+            cur_q[a][b] <= cur_rdata[a][b*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+          end
         end
       end
-    end else begin
+    end else if (!read_ev_q[3]) begin
       for (i = 0; i < ANT_ME_WIN - 1; i = i + 1) begin
         for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
           win_q[i][p] <= win_q[i+1][p];
