@@ -405,15 +405,28 @@ module ant_me_coarse (
   end
 
   // STAGE 1, ABSOLUTE DIFFERENCES
+  // A negative difference is kept inverted, one short of its magnitude, and
+  // its sign bit is added back in the first sum. That saves the comparator
+  // and second subtractor of every difference, and the sums stay exact.
+  reg [ANT_ME_BVAL_W:0] delta[0:ANT_ME_CAND-1][0:15];
   reg [ANT_ME_BVAL_W-1:0] diff_s1[0:ANT_ME_CAND-1][0:15];
+  reg [15:0] sign_s1[0:ANT_ME_CAND-1];
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
       for (a = 0; a < 4; a = a + 1) begin
         for (b = 0; b < 4; b = b + 1) begin
-          diff_s1[j][4*a+b] <= (cur_q[a][b] > win_q[a][j+b]) ? cur_q[a][b] - win_q[a][j+b]
-              : win_q[a][j+b] - cur_q[a][b];
+          delta[j][4*a+b] = {1'b0, cur_q[a][b]} - {1'b0, win_q[a][j+b]};
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
+      for (a = 0; a < 16; a = a + 1) begin
+        diff_s1[j][a] <= delta[j][a][ANT_ME_BVAL_W-1:0] ^ {ANT_ME_BVAL_W{delta[j][a][ANT_ME_BVAL_W]}};
+        sign_s1[j][a] <= delta[j][a][ANT_ME_BVAL_W];
       end
     end
   end
@@ -427,7 +440,8 @@ module ant_me_coarse (
   always @(posedge clk) begin
     for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
       for (a = 0; a < 8; a = a + 1) begin
-        sum_s2[j][a] <= {1'b0, diff_s1[j][2*a]} + {1'b0, diff_s1[j][2*a+1]};
+        sum_s2[j][a] <= {1'b0, diff_s1[j][2*a]} + {1'b0, diff_s1[j][2*a+1]}
+            + {{ANT_ME_BVAL_W{1'b0}}, sign_s1[j][2*a]} + {{ANT_ME_BVAL_W{1'b0}}, sign_s1[j][2*a+1]};
       end
       for (a = 0; a < 4; a = a + 1) begin
         sum_s3[j][a] <= {1'b0, sum_s2[j][2*a]} + {1'b0, sum_s2[j][2*a+1]};
