@@ -453,20 +453,37 @@ module ant_me_refine (
   end
 
   // STAGE 3, ABSOLUTE DIFFERENCES
+  // A negative difference is kept inverted with its sign bit, which the
+  // first sum adds back, as in the coarse search.
+  reg [ANT_CPIX_W:0] delta[0:1][0:2][0:2][0:7];
   reg [ANT_CPIX_W-1:0] diff_s3[0:1][0:2][0:2][0:7];
+  reg sign_s3[0:1][0:2][0:2][0:7];
+
+  always @(*) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      for (e = 0; e < 3; e = e + 1) begin
+        for (x = 0; x < 3; x = x + 1) begin
+          for (i = 0; i < 8; i = i + 1) begin
+            // Even current lines (r = 0) hold green at odd columns.
+            delta[r][e][x][i] = {1'b0, cur_s2[r][e][i]} - {1'b0, sel_s2[r][2*i+1-r+2*x]};
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (r = 0; r < 2; r = r + 1) begin
       for (e = 0; e < 3; e = e + 1) begin
         for (x = 0; x < 3; x = x + 1) begin
           for (i = 0; i < 8; i = i + 1) begin
-            // Even current lines (r = 0) hold green at odd columns.
             if (!kval_s2[r][e]) begin
               diff_s3[r][e][x][i] <= {ANT_CPIX_W{1'b0}};
-            end else if (cur_s2[r][e][i] > sel_s2[r][2*i+1-r+2*x]) begin
-              diff_s3[r][e][x][i] <= cur_s2[r][e][i] - sel_s2[r][2*i+1-r+2*x];
+              sign_s3[r][e][x][i] <= 1'b0;
             end else begin
-              diff_s3[r][e][x][i] <= sel_s2[r][2*i+1-r+2*x] - cur_s2[r][e][i];
+              diff_s3[r][e][x][i] <= delta[r][e][x][i][ANT_CPIX_W-1:0]
+                  ^ {ANT_CPIX_W{delta[r][e][x][i][ANT_CPIX_W]}};
+              sign_s3[r][e][x][i] <= delta[r][e][x][i][ANT_CPIX_W];
             end
           end
         end
@@ -485,7 +502,9 @@ module ant_me_refine (
       for (x = 0; x < 3; x = x + 1) begin
         for (r = 0; r < 2; r = r + 1) begin
           for (i = 0; i < 4; i = i + 1) begin
-            sum_s4[r][e][x][i] <= {1'b0, diff_s3[r][e][x][2*i]} + {1'b0, diff_s3[r][e][x][2*i+1]};
+            sum_s4[r][e][x][i] <= {1'b0, diff_s3[r][e][x][2*i]} + {1'b0, diff_s3[r][e][x][2*i+1]}
+                + {{ANT_CPIX_W{1'b0}}, sign_s3[r][e][x][2*i]}
+                + {{ANT_CPIX_W{1'b0}}, sign_s3[r][e][x][2*i+1]};
           end
           for (i = 0; i < 2; i = i + 1) begin
             sum_s5[r][e][x][i] <= {1'b0, sum_s4[r][e][x][2*i]} + {1'b0, sum_s4[r][e][x][2*i+1]};
