@@ -96,6 +96,29 @@ module ant_me_coarse (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Banks that window row i reads over every height. Past 16 binned rows the
+  // banks only repeat, so heights up to 64 cover all frames.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A bank is the low bits of the mirrored row.
+  function automatic [ANT_ME_BROWS-1:0] row_banks;
+    input integer row;
+    integer height;
+    integer tile_row;
+    integer coord;
+    reg [ANT_ME_BCOL_W-1:0] bank_row;
+    begin
+      row_banks = {ANT_ME_BROWS{1'b0}};
+      for (height = 4; height <= 64; height = height + 4) begin
+        for (tile_row = 0; tile_row < height / 4; tile_row = tile_row + 1) begin
+          coord = 4 * tile_row - 4 + row;
+          bank_row = mirror(coord[ANT_ME_BCOL_W+1:0], height[ANT_ME_BCOL_W-1:0]);
+          row_banks[bank_row[ANT_ME_BROW_W-1:0]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ROW STATE
   reg row_active_q;
   reg setup_q;
@@ -309,13 +332,29 @@ module ant_me_coarse (
   // summed. It holds from the first read to the start of the feed.
   reg [ANT_ME_BVAL_W-1:0] win_q[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
   reg [ANT_ME_BVAL_W-1:0] cur_q[0:3][0:3];
-  reg [ANT_ME_BWORD_W-1:0] ref_row[0:ANT_ME_WIN-1];
+  wire [ANT_ME_BWORD_W-1:0] ref_row[0:ANT_ME_WIN-1];
 
-  always @(*) begin
-    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
-      ref_row[i] = ref_rdata[row_bank_q[i]];
+  // Window row i lies in few banks for any height, so each row's bank mux
+  // has four to eight inputs instead of sixteen.
+  genvar window_row;
+  generate
+    for (window_row = 0; window_row < ANT_ME_WIN; window_row = window_row + 1) begin : g_row
+      localparam [ANT_ME_BROWS-1:0] BANKS = row_banks(window_row);
+      reg [ANT_ME_BWORD_W-1:0] row_word;
+      integer bank;
+
+      always @(*) begin
+        row_word = {ANT_ME_BWORD_W{1'b0}};
+        for (bank = 0; bank < ANT_ME_BROWS; bank = bank + 1) begin
+          if (BANKS[bank] && (row_bank_q[window_row] == bank[ANT_ME_BROW_W-1:0])) begin
+            row_word = ref_rdata[bank];
+          end
+        end
+      end
+
+      assign ref_row[window_row] = row_word;
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (|read_ev_q[2:0]) begin
