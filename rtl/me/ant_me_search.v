@@ -141,6 +141,7 @@ module ant_me_search (
   end
 
   // CURRENT GREENS
+  wire [ANT_MDATA_W-1:0] in_greens;
   wire [ANT_CDATA_W-1:0] in_codes;
   reg [1:0] cmp_valid_q;
   reg [ANT_Y_W-1:0] cmp_line_q[0:1];
@@ -151,9 +152,15 @@ module ant_me_search (
   wire [2*ANT_CPIX_W-1:0] green_pair;
   wire cur_bin_valid;
 
+  // Even lines hold green at pixels 1 and 3 of a beat, odd lines at 0 and 2.
+  // Only the two greens are companded, and the tied-off lanes drop out in synthesis.
+  assign in_greens = in_sb[ANT_SB_LINE_LSB]
+      ? {{(2 * ANT_MPIX_W) {1'b0}}, in_data[2*ANT_MPIX_W+:ANT_MPIX_W], in_data[0+:ANT_MPIX_W]}
+      : {{(2 * ANT_MPIX_W) {1'b0}}, in_data[3*ANT_MPIX_W+:ANT_MPIX_W], in_data[ANT_MPIX_W+:ANT_MPIX_W]};
+
   ant_ref_compand u_compand (
       .clk         (clk),
-      .cmp_in_data (in_data),
+      .cmp_in_data (in_greens),
       .cmp_out_data(in_codes)
   );
 
@@ -176,9 +183,7 @@ module ant_me_search (
     cmp_eol_q[1]  <= cmp_eol_q[0];
   end
 
-  // Even lines hold green at pixels 1 and 3 of a beat, odd lines at 0 and 2.
-  assign green_pair = cmp_line_q[1][0] ? {in_codes[2*ANT_CPIX_W+:ANT_CPIX_W], in_codes[0+:ANT_CPIX_W]}
-      : {in_codes[3*ANT_CPIX_W+:ANT_CPIX_W], in_codes[ANT_CPIX_W+:ANT_CPIX_W]};
+  assign green_pair = in_codes[0+:2*ANT_CPIX_W];
   assign cur_bin_valid = cmp_valid_q[1] && (cmp_beat_q[1] == 2'd3);
 
   always @(posedge clk) begin
@@ -522,7 +527,9 @@ module ant_me_search (
   // UNUSED BITS
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank and hit feed the checker, and the coarse busy flag follows the row.
-  wire unused_bits = |crs_fill_bank_unused || crs_fill_hit || crs_busy;
+  // The upper compander lanes are tied off.
+  wire unused_bits = |crs_fill_bank_unused || crs_fill_hit || crs_busy
+      || |in_codes[ANT_CDATA_W-1:2*ANT_CPIX_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
