@@ -379,23 +379,35 @@ module ant_me_refine (
   end
 
   // STAGE 1, RESPONSE
-  reg [ANT_ME_RF_PIX*ANT_CPIX_W-1:0] row_s1[0:1];
+  // A row keeps the 36 columns its coarse winner can reach, response columns
+  // -2 to 33 for cx < 0 and 14 to 49 otherwise. Columns outside the response
+  // only feed candidates beyond +/-16 and read zero.
+  localparam integer HALF_COLS = 36;
+  wire rsp_right;
+  wire [HALF_COLS*ANT_CPIX_W-1:0] rsp_left[0:1];
+  wire [HALF_COLS*ANT_CPIX_W-1:0] rsp_right_cols[0:1];
+  reg [HALF_COLS*ANT_CPIX_W-1:0] row_s1[0:1];
+
+  assign rsp_right = !tag_head[ANT_ME_TILE_W+ANT_MV_W-1];
+  assign rsp_left[0] = {ref_rf_rsp_data0[0+:(HALF_COLS-2)*ANT_CPIX_W], {(2 * ANT_CPIX_W) {1'b0}}};
+  assign rsp_left[1] = {ref_rf_rsp_data1[0+:(HALF_COLS-2)*ANT_CPIX_W], {(2 * ANT_CPIX_W) {1'b0}}};
+  assign rsp_right_cols[0] = {{(2 * ANT_CPIX_W) {1'b0}}, ref_rf_rsp_data0[14*ANT_CPIX_W+:(HALF_COLS-2)*ANT_CPIX_W]};
+  assign rsp_right_cols[1] = {{(2 * ANT_CPIX_W) {1'b0}}, ref_rf_rsp_data1[14*ANT_CPIX_W+:(HALF_COLS-2)*ANT_CPIX_W]};
 
   always @(posedge clk) begin
     if (ref_rf_rsp_valid) begin
-      row_s1[0] <= ref_rf_rsp_data0;
-      row_s1[1] <= ref_rf_rsp_data1;
+      row_s1[0] <= rsp_right ? rsp_right_cols[0] : rsp_left[0];
+      row_s1[1] <= rsp_right ? rsp_right_cols[1] : rsp_left[1];
     end
   end
 
   // STAGE 2, COLUMNS AND CURRENT LINES
   // Column i of a selected row is response column cx + 14 + i, so candidate
-  // ex reads green j at i = j + ex + 2.
-  localparam integer PAD_COLS = ANT_ME_RF_PIX + 4;
+  // ex reads green j at i = j + ex + 2. That is kept column 4 step + i, with
+  // step = cx / 4 + 4 less the four steps the right half skips.
   wire [ANT_MV_W-1:0] s1_cx;
   wire s1_buf;
-  wire [3:0] s1_cstep;
-  wire [PAD_COLS*ANT_CPIX_W-1:0] pad_s1[0:1];
+  wire [3:0] s1_step;
   reg [ANT_CPIX_W-1:0] sel_s2[0:1][0:ANT_ME_RF_COLS-1];
   reg [ANT_CPIX_W-1:0] cur_s2[0:1][0:2][0:7];
   reg kval_s2[0:1][0:2];
@@ -403,21 +415,15 @@ module ant_me_refine (
 
   assign s1_cx = ctl_tag_q[1][ANT_ME_TILE_W+:ANT_MV_W];
   assign s1_buf = ctl_tag_q[1][TAG_W-1];
-  assign s1_cstep = s1_cx[5:2] + 4'd4;
-
-  // Columns outside the response only feed candidates beyond +/-16, so two
-  // zero columns pad each side. cx is a multiple of 4 in -16 to 16, which
-  // leaves nine column offsets instead of a shifter over all 48.
-  assign pad_s1[0] = {{(2 * ANT_CPIX_W) {1'b0}}, row_s1[0], {(2 * ANT_CPIX_W) {1'b0}}};
-  assign pad_s1[1] = {{(2 * ANT_CPIX_W) {1'b0}}, row_s1[1], {(2 * ANT_CPIX_W) {1'b0}}};
+  assign s1_step = s1_cx[ANT_MV_W-1] ? s1_cx[5:2] + 4'd4 : s1_cx[5:2];
 
   always @(*) begin
     for (r = 0; r < 2; r = r + 1) begin
       for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
         sel_col[r][i] = {ANT_CPIX_W{1'b0}};
-        for (c = 0; c < 9; c = c + 1) begin
-          if (s1_cstep == c[3:0]) begin
-            sel_col[r][i] = pad_s1[r][(4*c+i)*ANT_CPIX_W+:ANT_CPIX_W];
+        for (c = 0; c < 5; c = c + 1) begin
+          if (s1_step == c[3:0]) begin
+            sel_col[r][i] = row_s1[r][(4*c+i)*ANT_CPIX_W+:ANT_CPIX_W];
           end
         end
       end
