@@ -133,6 +133,8 @@ module tb_me;
   int exp_mvy[NF][TH][TW];
   int exp_cx[NF][TH][TW];
   int exp_cy[NF][TH][TW];
+  int exp_coarse_sad[NF][TH][TW];  // winners as ranked, margin applied
+  int exp_refine_sad[NF][TH][TW];
   rf_req_t exp_rf[$];
 
   function automatic int compand(int p);
@@ -198,6 +200,8 @@ module tb_me;
         exp_mvy[f][ty][tx] = 0;
         exp_cx[f][ty][tx]  = 0;
         exp_cy[f][ty][tx]  = 0;
+        exp_coarse_sad[f][ty][tx] = 0;
+        exp_refine_sad[f][ty][tx] = 0;
         if (!row_searched(f, ty)) continue;
 
         // Coarse
@@ -236,6 +240,7 @@ module tb_me;
           end
         end
         exp_cx[f][ty][tx] = cx;
+        exp_coarse_sad[f][ty][tx] = best_sad;
         exp_cy[f][ty][tx] = cy;
         if (cx != raw_cx || cy != raw_cy) margin_moves[f]++;
 
@@ -280,6 +285,7 @@ module tb_me;
         end
         exp_mvx[f][ty][tx] = vx;
         exp_mvy[f][ty][tx] = vy;
+        exp_refine_sad[f][ty][tx] = best_sad;
         if (vx != raw_cx || vy != raw_cy) margin_moves[f]++;
 
         // Refine requests
@@ -723,7 +729,7 @@ module tb_me;
   end
 
   // INTERNAL STAGES
-  // Binned rows, the coarse window and the coarse winner against the model.
+  // Binned rows, the coarse window and both winners with their SADs against the model.
   int cur_bin_frame = -1;
   int stage_checks = 0;
 
@@ -797,6 +803,26 @@ module tb_me;
                cy,
                exp_cx[f][ty][tx],
                exp_cy[f][ty][tx]
+               ));
+        // The winning row has been kept by now.
+        if (int'(dut.u_search.u_coarse.best_sad_q) != exp_coarse_sad[f][ty][tx])
+          fail($sformatf(
+               "f%0d tile (%0d,%0d) coarse SAD %0d exp %0d",
+               f,
+               tx,
+               ty,
+               dut.u_search.u_coarse.best_sad_q,
+               exp_coarse_sad[f][ty][tx]
+               ));
+      end
+      if (dut.u_search.u_refine.out_valid_q[3]) begin
+        automatic int ty = int'(dut.u_search.u_refine.ty_q);
+        automatic int tx = int'(dut.u_search.u_refine.out_tile_q[3]);
+        automatic int got = int'(dut.u_search.u_refine.pick_sad_unused);
+        stage_checks++;
+        if (got != exp_refine_sad[f][ty][tx])
+          fail($sformatf(
+               "f%0d tile (%0d,%0d) refine SAD %0d exp %0d", f, tx, ty, got, exp_refine_sad[f][ty][tx]
                ));
       end
     end
