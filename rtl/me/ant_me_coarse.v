@@ -96,6 +96,29 @@ module ant_me_coarse (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Banks that window row i reads over every height. Past 16 binned rows the
+  // banks only repeat, so heights up to 64 cover all frames.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A bank is the low bits of the mirrored row.
+  function automatic [ANT_ME_BROWS-1:0] row_banks;
+    input integer row;
+    integer height;
+    integer tile_row;
+    integer coord;
+    reg [ANT_ME_BCOL_W-1:0] bank_row;
+    begin
+      row_banks = {ANT_ME_BROWS{1'b0}};
+      for (height = 4; height <= 64; height = height + 4) begin
+        for (tile_row = 0; tile_row < height / 4; tile_row = tile_row + 1) begin
+          coord = 4 * tile_row - 4 + row;
+          bank_row = mirror(coord[ANT_ME_BCOL_W+1:0], height[ANT_ME_BCOL_W-1:0]);
+          row_banks[bank_row[ANT_ME_BROW_W-1:0]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ROW STATE
   reg row_active_q;
   reg setup_q;
@@ -302,51 +325,54 @@ module ant_me_coarse (
     end
   endgenerate
 
-  // STAGED WORDS
-  reg [ANT_ME_BWORD_W-1:0] stage_q[0:2][0:ANT_ME_WIN-1];
-  reg [ANT_ME_BWORD_W-1:0] cur_stage_q[0:3];
-
-  always @(posedge clk) begin
-    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
-      if (read_ev_q[0]) stage_q[0][i] <= ref_rdata[row_bank_q[i]];
-      if (read_ev_q[1]) stage_q[1][i] <= ref_rdata[row_bank_q[i]];
-      if (read_ev_q[2]) stage_q[2][i] <= ref_rdata[row_bank_q[i]];
-    end
-    if (read_ev_q[0]) begin
-      for (a = 0; a < 4; a = a + 1) begin
-        cur_stage_q[a] <= cur_rdata[a];
-      end
-    end
-  end
-
   // WINDOW
-  // Loaded once per tile, then shifted up one row per cycle so that rows 0
-  // to 3 always hold the candidate row being summed.
+  // Column p is loaded from the word that holds it as that word is read,
+  // and the current block row with the first word. Then the window shifts up
+  // one row per cycle so that rows 0 to 3 always hold the candidate row being
+  // summed. It holds from the first read to the start of the feed.
   reg [ANT_ME_BVAL_W-1:0] win_q[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
   reg [ANT_ME_BVAL_W-1:0] cur_q[0:3][0:3];
-  reg [ANT_ME_BWORD_W-1:0] pick_word[0:ANT_ME_WIN-1][0:ANT_ME_WIN-1];
+  wire [ANT_ME_BWORD_W-1:0] ref_row[0:ANT_ME_WIN-1];
 
-  always @(*) begin
-    for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
-      for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
-        pick_word[i][p] = stage_q[col_map_q[p][3:2]][i];
+  // Window row i lies in few banks for any height, so each row's bank mux
+  // has four to eight inputs instead of sixteen.
+  genvar window_row;
+  generate
+    for (window_row = 0; window_row < ANT_ME_WIN; window_row = window_row + 1) begin : g_row
+      localparam [ANT_ME_BROWS-1:0] BANKS = row_banks(window_row);
+      reg [ANT_ME_BWORD_W-1:0] row_word;
+      integer bank;
+
+      always @(*) begin
+        row_word = {ANT_ME_BWORD_W{1'b0}};
+        for (bank = 0; bank < ANT_ME_BROWS; bank = bank + 1) begin
+          if (BANKS[bank] && (row_bank_q[window_row] == bank[ANT_ME_BROW_W-1:0])) begin
+            row_word = ref_rdata[bank];
+          end
+        end
       end
+
+      assign ref_row[window_row] = row_word;
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
-    if (read_ev_q[3]) begin
+    if (|read_ev_q[2:0]) begin
       for (i = 0; i < ANT_ME_WIN; i = i + 1) begin
         for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
-          win_q[i][p] <= pick_word[i][p][col_map_q[p][1:0]*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+          if (read_ev_q[col_map_q[p][3:2]]) begin
+            win_q[i][p] <= ref_row[i][col_map_q[p][1:0]*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+          end
         end
       end
-      for (a = 0; a < 4; a = a + 1) begin
-        for (b = 0; b < 4; b = b + 1) begin
-          cur_q[a][b] <= cur_stage_q[a][b*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+      if (read_ev_q[0]) begin
+        for (a = 0; a < 4; a = a + 1) begin
+          for (b = 0; b < 4; b = b + 1) begin
+            cur_q[a][b] <= cur_rdata[a][b*ANT_ME_BVAL_W+:ANT_ME_BVAL_W];
+          end
         end
       end
-    end else begin
+    end else if (!read_ev_q[3]) begin
       for (i = 0; i < ANT_ME_WIN - 1; i = i + 1) begin
         for (p = 0; p < ANT_ME_WIN; p = p + 1) begin
           win_q[i][p] <= win_q[i+1][p];
@@ -418,15 +444,28 @@ module ant_me_coarse (
   end
 
   // STAGE 1, ABSOLUTE DIFFERENCES
+  // A negative difference is kept inverted, one short of its magnitude, and
+  // its sign bit is added back in the first sum. That saves the comparator
+  // and second subtractor of every difference, and the sums stay exact.
+  reg [ANT_ME_BVAL_W:0] delta[0:ANT_ME_CAND-1][0:15];
   reg [ANT_ME_BVAL_W-1:0] diff_s1[0:ANT_ME_CAND-1][0:15];
+  reg [15:0] sign_s1[0:ANT_ME_CAND-1];
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
       for (a = 0; a < 4; a = a + 1) begin
         for (b = 0; b < 4; b = b + 1) begin
-          diff_s1[j][4*a+b] <= (cur_q[a][b] > win_q[a][j+b]) ? cur_q[a][b] - win_q[a][j+b]
-              : win_q[a][j+b] - cur_q[a][b];
+          delta[j][4*a+b] = {1'b0, cur_q[a][b]} - {1'b0, win_q[a][j+b]};
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
+      for (a = 0; a < 16; a = a + 1) begin
+        diff_s1[j][a] <= delta[j][a][ANT_ME_BVAL_W-1:0] ^ {ANT_ME_BVAL_W{delta[j][a][ANT_ME_BVAL_W]}};
+        sign_s1[j][a] <= delta[j][a][ANT_ME_BVAL_W];
       end
     end
   end
@@ -440,7 +479,8 @@ module ant_me_coarse (
   always @(posedge clk) begin
     for (j = 0; j < ANT_ME_CAND; j = j + 1) begin
       for (a = 0; a < 8; a = a + 1) begin
-        sum_s2[j][a] <= {1'b0, diff_s1[j][2*a]} + {1'b0, diff_s1[j][2*a+1]};
+        sum_s2[j][a] <= {1'b0, diff_s1[j][2*a]} + {1'b0, diff_s1[j][2*a+1]}
+            + {{ANT_ME_BVAL_W{1'b0}}, sign_s1[j][2*a]} + {{ANT_ME_BVAL_W{1'b0}}, sign_s1[j][2*a+1]};
       end
       for (a = 0; a < 4; a = a + 1) begin
         sum_s3[j][a] <= {1'b0, sum_s2[j][2*a]} + {1'b0, sum_s2[j][2*a+1]};

@@ -90,6 +90,7 @@ module ant_me_refine (
   integer x;
   integer r;
   integer l;
+  integer c;
 
   // ROW VALUES
   reg [ANT_ME_TILE_W-1:0] ty_q;
@@ -378,76 +379,117 @@ module ant_me_refine (
   end
 
   // STAGE 1, RESPONSE
-  reg [ANT_ME_RF_PIX*ANT_CPIX_W-1:0] row_s1[0:1];
+  // A row keeps the 36 columns its coarse winner can reach, response columns
+  // -2 to 33 for cx < 0 and 14 to 49 otherwise. Columns outside the response
+  // only feed candidates beyond +/-16 and read zero.
+  localparam integer HALF_COLS = 36;
+  wire rsp_right;
+  wire [HALF_COLS*ANT_CPIX_W-1:0] rsp_left[0:1];
+  wire [HALF_COLS*ANT_CPIX_W-1:0] rsp_right_cols[0:1];
+  reg [HALF_COLS*ANT_CPIX_W-1:0] row_s1[0:1];
+
+  assign rsp_right = !tag_head[ANT_ME_TILE_W+ANT_MV_W-1];
+  assign rsp_left[0] = {ref_rf_rsp_data0[0+:(HALF_COLS-2)*ANT_CPIX_W], {(2 * ANT_CPIX_W) {1'b0}}};
+  assign rsp_left[1] = {ref_rf_rsp_data1[0+:(HALF_COLS-2)*ANT_CPIX_W], {(2 * ANT_CPIX_W) {1'b0}}};
+  assign rsp_right_cols[0] = {{(2 * ANT_CPIX_W) {1'b0}}, ref_rf_rsp_data0[14*ANT_CPIX_W+:(HALF_COLS-2)*ANT_CPIX_W]};
+  assign rsp_right_cols[1] = {{(2 * ANT_CPIX_W) {1'b0}}, ref_rf_rsp_data1[14*ANT_CPIX_W+:(HALF_COLS-2)*ANT_CPIX_W]};
 
   always @(posedge clk) begin
     if (ref_rf_rsp_valid) begin
-      row_s1[0] <= ref_rf_rsp_data0;
-      row_s1[1] <= ref_rf_rsp_data1;
+      row_s1[0] <= rsp_right ? rsp_right_cols[0] : rsp_left[0];
+      row_s1[1] <= rsp_right ? rsp_right_cols[1] : rsp_left[1];
     end
   end
 
   // STAGE 2, COLUMNS AND CURRENT LINES
   // Column i of a selected row is response column cx + 14 + i, so candidate
-  // ex reads green j at i = j + ex + 2.
+  // ex reads green j at i = j + ex + 2. That is kept column 4 step + i, with
+  // step = cx / 4 + 4 less the four steps the right half skips.
   wire [ANT_MV_W-1:0] s1_cx;
   wire s1_buf;
-  wire [3:0] s1_cstep;
+  wire [3:0] s1_step;
   reg [ANT_CPIX_W-1:0] sel_s2[0:1][0:ANT_ME_RF_COLS-1];
   reg [ANT_CPIX_W-1:0] cur_s2[0:1][0:2][0:7];
   reg kval_s2[0:1][0:2];
-  reg [6:0] col_index[0:ANT_ME_RF_COLS-1];
-  reg [5:0] cur_line[0:1][0:2];
+  reg [ANT_CPIX_W-1:0] sel_col[0:1][0:ANT_ME_RF_COLS-1];
+
+  assign s1_cx = ctl_tag_q[1][ANT_ME_TILE_W+:ANT_MV_W];
+  assign s1_buf = ctl_tag_q[1][TAG_W-1];
+  assign s1_step = s1_cx[ANT_MV_W-1] ? s1_cx[5:2] + 4'd4 : s1_cx[5:2];
 
   always @(*) begin
-    for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
-      col_index[i] = {1'b0, s1_cstep, 2'b00} + {2'b00, i[4:0]} - 7'd2;
-    end
     for (r = 0; r < 2; r = r + 1) begin
-      for (e = 0; e < 3; e = e + 1) begin
-        cur_line[r][e] = {1'b0, ctl_m_q[1], 1'b0} + {5'd0, r[0]} - {3'd0, e[1:0], 1'b0};
+      for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
+        sel_col[r][i] = {ANT_CPIX_W{1'b0}};
+        for (c = 0; c < 5; c = c + 1) begin
+          if (s1_step == c[3:0]) begin
+            sel_col[r][i] = row_s1[r][(4*c+i)*ANT_CPIX_W+:ANT_CPIX_W];
+          end
+        end
       end
     end
   end
 
-  assign s1_cx = ctl_tag_q[1][ANT_ME_TILE_W+:ANT_MV_W];
-  assign s1_buf = ctl_tag_q[1][TAG_W-1];
-  assign s1_cstep = s1_cx[5:2] + 4'd4;
-
   always @(posedge clk) begin
     for (r = 0; r < 2; r = r + 1) begin
       for (i = 0; i < ANT_ME_RF_COLS; i = i + 1) begin
-        // Columns left of the response only feed candidates beyond +/-16.
-        if (col_index[i][6] || (col_index[i][5:0] > 6'd47)) begin
-          sel_s2[r][i] <= {ANT_CPIX_W{1'b0}};
-        end else begin
-          sel_s2[r][i] <= row_s1[r][col_index[i][5:0]*ANT_CPIX_W+:ANT_CPIX_W];
-        end
+        sel_s2[r][i] <= sel_col[r][i];
       end
-      for (e = 0; e < 3; e = e + 1) begin
-        kval_s2[r][e] <= !cur_line[r][e][5] && !cur_line[r][e][4];
+    end
+  end
+
+  // Row e of response m compares current line 2m + r - 2e, which row 0 read
+  // e responses earlier, so only row 0 reads the buffer and the others shift
+  // on responses. A tile's first response marks the shifted rows invalid.
+  always @(posedge clk) begin
+    if (ctl_valid_q[1]) begin
+      for (r = 0; r < 2; r = r + 1) begin
+        kval_s2[r][0] <= !ctl_m_q[1][3];
         for (i = 0; i < 8; i = i + 1) begin
-          cur_s2[r][e][i] <= cur_q[s1_buf][cur_line[r][e][3:0]][i];
+          cur_s2[r][0][i] <= cur_q[s1_buf][{ctl_m_q[1][2:0], r[0]}][i];
+        end
+        for (e = 1; e < 3; e = e + 1) begin
+          kval_s2[r][e] <= (ctl_m_q[1] != 4'd0) && kval_s2[r][e-1];
+          for (i = 0; i < 8; i = i + 1) begin
+            cur_s2[r][e][i] <= cur_s2[r][e-1][i];
+          end
         end
       end
     end
   end
 
   // STAGE 3, ABSOLUTE DIFFERENCES
+  // A negative difference is kept inverted with its sign bit, which the
+  // first sum adds back, as in the coarse search.
+  reg [ANT_CPIX_W:0] delta[0:1][0:2][0:2][0:7];
   reg [ANT_CPIX_W-1:0] diff_s3[0:1][0:2][0:2][0:7];
+  reg sign_s3[0:1][0:2][0:2][0:7];
+
+  always @(*) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      for (e = 0; e < 3; e = e + 1) begin
+        for (x = 0; x < 3; x = x + 1) begin
+          for (i = 0; i < 8; i = i + 1) begin
+            // Even current lines (r = 0) hold green at odd columns.
+            delta[r][e][x][i] = {1'b0, cur_s2[r][e][i]} - {1'b0, sel_s2[r][2*i+1-r+2*x]};
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (r = 0; r < 2; r = r + 1) begin
       for (e = 0; e < 3; e = e + 1) begin
         for (x = 0; x < 3; x = x + 1) begin
           for (i = 0; i < 8; i = i + 1) begin
-            // Even current lines (r = 0) hold green at odd columns.
             if (!kval_s2[r][e]) begin
               diff_s3[r][e][x][i] <= {ANT_CPIX_W{1'b0}};
-            end else if (cur_s2[r][e][i] > sel_s2[r][2*i+1-r+2*x]) begin
-              diff_s3[r][e][x][i] <= cur_s2[r][e][i] - sel_s2[r][2*i+1-r+2*x];
+              sign_s3[r][e][x][i] <= 1'b0;
             end else begin
-              diff_s3[r][e][x][i] <= sel_s2[r][2*i+1-r+2*x] - cur_s2[r][e][i];
+              diff_s3[r][e][x][i] <= delta[r][e][x][i][ANT_CPIX_W-1:0]
+                  ^ {ANT_CPIX_W{delta[r][e][x][i][ANT_CPIX_W]}};
+              sign_s3[r][e][x][i] <= delta[r][e][x][i][ANT_CPIX_W];
             end
           end
         end
@@ -466,7 +508,9 @@ module ant_me_refine (
       for (x = 0; x < 3; x = x + 1) begin
         for (r = 0; r < 2; r = r + 1) begin
           for (i = 0; i < 4; i = i + 1) begin
-            sum_s4[r][e][x][i] <= {1'b0, diff_s3[r][e][x][2*i]} + {1'b0, diff_s3[r][e][x][2*i+1]};
+            sum_s4[r][e][x][i] <= {1'b0, diff_s3[r][e][x][2*i]} + {1'b0, diff_s3[r][e][x][2*i+1]}
+                + {{ANT_CPIX_W{1'b0}}, sign_s3[r][e][x][2*i]}
+                + {{ANT_CPIX_W{1'b0}}, sign_s3[r][e][x][2*i+1]};
           end
           for (i = 0; i < 2; i = i + 1) begin
             sum_s5[r][e][x][i] <= {1'b0, sum_s4[r][e][x][2*i]} + {1'b0, sum_s4[r][e][x][2*i+1]};

@@ -141,6 +141,7 @@ module ant_me_search (
   end
 
   // CURRENT GREENS
+  wire [ANT_MDATA_W-1:0] in_greens;
   wire [ANT_CDATA_W-1:0] in_codes;
   reg [1:0] cmp_valid_q;
   reg [ANT_Y_W-1:0] cmp_line_q[0:1];
@@ -151,9 +152,15 @@ module ant_me_search (
   wire [2*ANT_CPIX_W-1:0] green_pair;
   wire cur_bin_valid;
 
+  // Even lines hold green at pixels 1 and 3 of a beat, odd lines at 0 and 2.
+  // Only the two greens are companded, and the tied-off lanes drop out in synthesis.
+  assign in_greens = in_sb[ANT_SB_LINE_LSB]
+      ? {{(2 * ANT_MPIX_W) {1'b0}}, in_data[2*ANT_MPIX_W+:ANT_MPIX_W], in_data[0+:ANT_MPIX_W]}
+      : {{(2 * ANT_MPIX_W) {1'b0}}, in_data[3*ANT_MPIX_W+:ANT_MPIX_W], in_data[ANT_MPIX_W+:ANT_MPIX_W]};
+
   ant_ref_compand u_compand (
       .clk         (clk),
-      .cmp_in_data (in_data),
+      .cmp_in_data (in_greens),
       .cmp_out_data(in_codes)
   );
 
@@ -176,9 +183,7 @@ module ant_me_search (
     cmp_eol_q[1]  <= cmp_eol_q[0];
   end
 
-  // Even lines hold green at pixels 1 and 3 of a beat, odd lines at 0 and 2.
-  assign green_pair = cmp_line_q[1][0] ? {in_codes[2*ANT_CPIX_W+:ANT_CPIX_W], in_codes[0+:ANT_CPIX_W]}
-      : {in_codes[3*ANT_CPIX_W+:ANT_CPIX_W], in_codes[ANT_CPIX_W+:ANT_CPIX_W]};
+  assign green_pair = in_codes[0+:2*ANT_CPIX_W];
   assign cur_bin_valid = cmp_valid_q[1] && (cmp_beat_q[1] == 2'd3);
 
   always @(posedge clk) begin
@@ -212,12 +217,24 @@ module ant_me_search (
   // FILL STREAM REGISTER
   // The fill arrives straight from the reference unit's flops, which have a
   // large fanout, so every field is registered here before any logic of ours.
+  // Only the greens are kept, behind a single line-parity mux.
   // The last-word flag is taken against the width of the arrival cycle.
   reg fill_valid_q;
   reg fill_last_q;
   reg [ANT_Y_W-1:0] fill_line_q;
   reg [ANT_BAND_ADDR_W-1:0] fill_word_q;
-  reg [ANT_AXI_DATA_W-1:0] fill_data_q;
+  reg [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens_q;
+  wire [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens;
+
+  // Even lines hold green at odd pixels, odd lines at even pixels.
+  genvar green_index;
+  generate
+    for (green_index = 0; green_index < ANT_ME_GREENS; green_index = green_index + 1) begin : g_fill
+      assign fill_greens[green_index*ANT_CPIX_W+:ANT_CPIX_W] = ref_fill_line[0]
+          ? ref_fill_data[(2*green_index)*ANT_CPIX_W+:ANT_CPIX_W]
+          : ref_fill_data[(2*green_index+1)*ANT_CPIX_W+:ANT_CPIX_W];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,14 +249,13 @@ module ant_me_search (
       fill_last_q <= (ref_fill_word == in_width_q[ANT_X_W-1:4] - 1'b1);
       fill_line_q <= ref_fill_line;
       fill_word_q <= ref_fill_word;
-      fill_data_q <= ref_fill_data;
+      fill_greens_q <= fill_greens;
     end
   end
 
   // REFERENCE BINNING
   wire fill_take;
   wire fill_stop;
-  wire [ANT_ME_GREENS*ANT_CPIX_W-1:0] fill_greens;
   wire ref_out_valid;
   wire [ANT_ME_BCOL_W-1:0] ref_out_row;
   wire [ANT_ME_TILE_W-1:0] ref_out_word;
@@ -249,15 +265,6 @@ module ant_me_search (
   assign fill_take = fill_valid_q && (fill_word_q != ANT_ME_FILL_STOP);
   assign fill_stop = fill_valid_q && (fill_word_q == ANT_ME_FILL_STOP);
 
-  genvar green_index;
-  generate
-    for (green_index = 0; green_index < ANT_ME_GREENS; green_index = green_index + 1) begin : g_fill
-      assign fill_greens[green_index*ANT_CPIX_W+:ANT_CPIX_W] = fill_line_q[0]
-          ? fill_data_q[(2*green_index)*ANT_CPIX_W+:ANT_CPIX_W]
-          : fill_data_q[(2*green_index+1)*ANT_CPIX_W+:ANT_CPIX_W];
-    end
-  endgenerate
-
   ant_me_bin u_ref_bin (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -265,7 +272,7 @@ module ant_me_search (
       .bin_in_line  (fill_line_q),
       .bin_in_word  (fill_word_q),
       .bin_in_last  (fill_last_q),
-      .bin_in_green (fill_greens),
+      .bin_in_green (fill_greens_q),
       .bin_out_valid(ref_out_valid),
       .bin_out_row  (ref_out_row),
       .bin_out_word (ref_out_word),
@@ -520,7 +527,9 @@ module ant_me_search (
   // UNUSED BITS
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank and hit feed the checker, and the coarse busy flag follows the row.
-  wire unused_bits = |crs_fill_bank_unused || crs_fill_hit || crs_busy;
+  // The upper compander lanes are tied off.
+  wire unused_bits = |crs_fill_bank_unused || crs_fill_hit || crs_busy
+      || |in_codes[ANT_CDATA_W-1:2*ANT_CPIX_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
