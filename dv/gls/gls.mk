@@ -12,6 +12,8 @@ GLS_FULL ?=
 GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_SIM_BIN := $(GLS_DIR)/obj/Vant_tb_top
+# The unit's own checker reads its internal nets, which the netlist no longer has.
+GLS_SOURCES = $(filter-out dv/checkers/ant_$(GLS_UNIT)_checker.sv,$(SIM_SOURCES))
 GLS_SIM_FLAGS := $(subst $(SIM_DIR)/obj,$(GLS_DIR)/obj,$(VERILATOR_SIM_FLAGS)) \
 	+define+ANT_SYNTH_MACROS -Wno-SPECIFYIGN
 
@@ -25,7 +27,7 @@ $(GLS_DIR)/rtl.f: $(ANT_F)
 
 $(GLS_SIM_BIN): $(SIM_DEPS) $(MACRO_MODELS) $(GLS_NETLIST) $(GLS_DIR)/rtl.f
 	verilator $(GLS_SIM_FLAGS) -f $(GLS_DIR)/rtl.f $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_MODELS) \
-		$(SIM_SOURCES) > $(GLS_DIR)/build.log 2>&1 || (tail -40 $(GLS_DIR)/build.log; exit 1)
+		$(GLS_SOURCES) > $(GLS_DIR)/build.log 2>&1 || (tail -40 $(GLS_DIR)/build.log; exit 1)
 
 gls-test: $(GLS_SIM_BIN)
 	echo "$(GLS_TEST) $(GLS_SEED)" > $(GLS_DIR)/tests.txt
