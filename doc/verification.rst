@@ -439,7 +439,7 @@ Full frame
 Denoising figures
 ~~~~~~~~~~~~~~~~~
 
-``make psnr`` writes the four sequences of ``make psnr-scenes`` (a textured and a smooth static scene, a block moving over a textured background, and one entering through the top and left frame edges at up to 16 pixels per frame, each 128 x 64 and eight frames), runs ``denoise_psnr`` on each and then ``dv/accuracy/psnr.py``. The test reads ``scene.txt``, sets the frame-level registers from it and plays the exposure files as the sensor, with random stagger and the usual output and DRAM stalls. Every output beat is still checked against the model. The test writes per frame the merged input, computed by the model's concealment, correction and merge stages on the aligned frames the model keeps, and the block's output as received. The target fails only if the test fails or ``psnr.py`` cannot read the results. A missed PSNR target is printed as a figure.
+``make psnr`` writes the four sequences of ``make psnr-scenes`` (a textured and a smooth static scene, a block moving over a textured background, and one entering through the top and left frame edges at up to 16 pixels per frame, each 128 x 64 and eight frames), runs ``denoise_psnr`` on each and then ``dv/accuracy/psnr.py``. The test reads ``scene.txt``, sets the frame-level registers from it and plays the exposure files as the sensor, with random stagger and the usual output and DRAM stalls. Every output beat is still checked against the model. The test writes per frame the merged input, computed by the model's concealment, correction and merge stages on the aligned frames the model keeps, and the block's output as received. The target fails when the test fails, when ``psnr.py`` cannot read the results, or when a check misses that the known-miss list (``PSNR_KNOWN``, by default ``dv/accuracy/psnr_known_misses.txt``) does not name. A listed check that misses is printed as a known miss, and a listed check that passes fails the target, so the list cannot outlive the miss. No check is listed, so the file does not exist and every miss fails.
 
 The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) and ``noise_b`` (b):
 
@@ -447,7 +447,7 @@ The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) a
 - Sigma entry i is 65536 / sigma at the merged level p = decompand(1024 i + 512), the middle of the entry's companded range. Sigma is that of the merge's weighted mean at level L = p / 2^F. Exposure e has variance v_e = R_e^2 (a (L / R_e) / 256 + b) and weight w_e = ro_e / v_e, with ro_e the roll-off (1 up to the knee, linear to 0 at saturation, at least FLOOR / 32768 for the shortest exposure). Then sigma = 2^F sqrt(sum(w_e^2 v_e)) / sum(w_e).
 - nd then counts sixteenths of sigma, and alpha entry i serves a difference of i / 4 sigma. Alpha is 240 (so CAP decides) up to 3 sigma, falls linearly to 0 at 5 sigma and stays 0 above. ``+ALPHA_FULL`` and ``+ALPHA_ZERO`` move both points, in quarter sigma.
 
-``make psnr`` runs with ``PSNR_ARGS`` empty, so apart from the tables every register the test does not need for the scene keeps its reset value, CTRL's ME_EN, GHOST_EN and DPCD_EN included. The model writes which pixels took the spatial path (``+PATH_DIR``), and ``psnr.py`` counts them in the moving region and fails a moving sequence in which none did. For exploration ``PSNR_ARGS`` passes ``+OCC``, ``+CAP``, ``+SPATIAL``, ``+EDGE``, ``+ZERO``, ``+ME_EN``, ``+DPCD_EN`` and ``+GHOST_EN`` to the test.
+``make psnr`` runs with ``PSNR_ARGS`` empty, so apart from the tables every register the test does not need for the scene keeps its reset value, CTRL's ME_EN, GHOST_EN and DPCD_EN included. The model writes which pixels took the spatial path (``+PATH_DIR``), and ``psnr.py`` counts them in the moving region and fails a moving sequence in which none did. For exploration ``PSNR_ARGS`` passes ``+OCC``, ``+CAP``, ``+SPATIAL``, ``+EDGE``, ``+ZERO``, ``+ME_EN``, ``+DPCD_EN``, ``+DPC_THR`` and ``+GHOST_EN`` to the test. Without ``+DPC_THR`` the test leaves DPC_CTRL at its reset value.
 
 Results
 -------
@@ -481,7 +481,7 @@ Throughput and full frame
 Denoising
 ~~~~~~~~~
 
-``make psnr`` at the reset values, in the run above:
+``make psnr`` at the reset values, on the tree of the Results section:
 
 .. list-table::
    :header-rows: 1
@@ -491,21 +491,25 @@ Denoising
      - Result
      - Target
    * - static (textured)
-     - +3.33 dB at frame 7
-     - at least +4 dB, missed
+     - +4.94 dB at frame 7 (merged 46.81 dB, output 51.75 dB)
+     - at least +4 dB, met
    * - static_smooth
-     - +3.62 dB at frame 7
-     - at least +4 dB, missed
+     - +5.68 dB at frame 7 (merged 47.48 dB, output 53.17 dB)
+     - at least +4 dB, met
    * - moving
-     - -0.00 dB in the moving region, 580 of 2,408 moving-region pixels on the spatial path
+     - -0.00 dB in the moving region, 654 of 2,408 moving-region pixels on the spatial path
      - within 0.5 dB, met
    * - moving_fast
-     - -0.00 dB in the moving region, 2,406 of 3,328 on the spatial path
+     - -0.00 dB in the moving region, 2,372 of 3,328 on the spatial path
      - within 0.5 dB, met
 
 The old loss of 25.48 dB in the moving region was the linear kernel itself, not a defect of the window or the flow. A separate NumPy version of the old rules reproduced the block's output on every frame, and the same kernel on the noise-free truth gives the same loss, because the moving block's same-color neighbours differ by up to 1,000 to 1. The edge-preserving kernel leaves such neighbours out. The old static gain of 4.25 dB was set by the alpha table, which fell from 240 at 2 sigma to 0 at 3 sigma while the sigma of the noise model read 14 to 26% low on the bright columns. The table now stays full to 3 sigma. An 8-frame mean of the static sequence gains 9.36 dB and a recursion at the cap of 192 about 8.1 dB.
 
-With dynamic defect detection off (``PSNR_ARGS=+DPCD_EN=0``), on the denoiser's own tree before the defect detector's edge rule was merged and with the present reset values passed as arguments, the sequences gave +4.94 dB and +5.68 dB static gain, +6.40 dB and -0.43 dB in the moving regions. So the detector, on at reset, costs the static scenes more than a dB. We have not found why.
+At the former reset threshold of 256 the dynamic detector cost the static scenes more than a dB (+3.33 and +3.62 dB). A Python version of the detection rule of the concealment specification, run on the exposure files, flags the same pixels as the block: 6 to 13 a frame on the textured scene and 3 to 5 on the smooth one, all on texture whose same-color neighbours lie on one side (the last two columns of the steep ramp, the edges of a patch that saturates the medium exposure, the stripes). The same pixels are flagged in every frame with errors of up to about 110,000 codes, which the recursion cannot average out, and in frame 7 eight of them nearly double the output's squared error. On flat noise from 100 to 3,900 codes the rule flags nothing at 256 and 1.05% at 128, so the threshold was not a noise problem. At 512 the scenes have no flag left and at 640 none on either, so DPC_CTRL now resets to 640. With the detector off the static gains are the same as at 640.
+
+The blend itself loses little. Every blended pixel of the static scenes sits at the weight cap of 192, and pixels that never left the blend after frame 0 gain 7.98 dB (textured) and 7.75 dB (smooth), against 8.01 dB for a cap-192 recursion from a raw first frame. The rest of the gap to the 8-frame mean comes from the 1.0 to 3.2% of pixels per frame that take the spatial path at TNR_OCC 48, which carry 47% (textured) and 34% (smooth) of frame 7's output error. A larger TNR_OCC or TNR_EDGE raises the static gains but takes moving_fast below -0.5 dB (-0.60 dB at TNR_OCC 56, -0.62 dB at TNR_EDGE 24, with the detector off), so both keep their reset values. On the smooth scene 5 of 224 tile-frames take a vertical vector of 2 to 14 pixels in dark, vertically flat tiles, with no measurable effect on the figure. The textured scene takes none.
+
+The moving sequences carry single-pixel highlights inside the moving block, which the detector flags at every threshold up to 1,024 (394 and 300 corrections over the two sequences at 640). Merged input and output share that change, so the moving-region figure at the reset values says less about the denoiser than it does with the detector off, where ``make psnr PSNR_ARGS=+DPCD_EN=0`` gives +6.40 dB and -0.43 dB in the two moving regions.
 
 Coverage
 --------
