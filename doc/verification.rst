@@ -452,7 +452,7 @@ The tables are derived from the scene's noise parameters ``noise_a`` (a, Q8.8) a
 Results
 -------
 
-The figures below come from one run of ``.ci/run`` on a clean clone, with an empty HOME, of the tree that had every change of the denoiser, the search, the defect detector, the ingress and the registers merged. Later changes to ``ant_ref`` (a write accepted during a give-up counted as stale, a read abort taken into the decision of its cycle) and two new tests were checked by the ``ant_ref`` unit testbench, six reference tests and the reference proofs, not by a second run of the whole list.
+The figures below come from one run of ``.ci/run`` on a clean clone, with an empty HOME, of the tree with every RTL, model and test change of this plan, on a host shared with a layout run, a synthesis and the full-frame run.
 
 .. list-table::
    :header-rows: 1
@@ -461,7 +461,7 @@ The figures below come from one run of ``.ci/run`` on a clean clone, with an emp
    * - Step
      - Result
    * - ``make test``
-     - 78 of 78 runs pass with every unit checker bound, none listed as known failing
+     - 84 of 84 runs pass with every unit checker bound, none listed as known failing
    * - ``make test-macros``
      - 4 of 4 runs pass through the macro models
    * - ``make unit``
@@ -469,14 +469,14 @@ The figures below come from one run of ``.ci/run`` on a clean clone, with an emp
    * - ``make psnr``
      - see Denoising below
 
-The checks of the new tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78. ``tnr_texture_kept`` fails on a copy of the denoiser with the old linear kernel (4,096 of 4,096 pixels changed in each of three frames). ``fault_recovery`` seeds 2 and 3 failed while ``ant_ing`` lacked the measured tail period and the moved frame start of the ingress specification, and pass with them. ``me_reset_search`` resets the block while frame 2 is searched, a few cycles after a refine request, and checks the restart and the vectors after it.
+The checks of the new tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78. ``tnr_texture_kept`` fails on a copy of the denoiser with the old linear kernel (4,096 of 4,096 pixels changed in each of three frames). ``fault_recovery`` seeds 2 and 3 failed while ``ant_ing`` lacked the measured tail period and the moved frame start of the ingress specification, and pass with them. ``me_reset_search`` resets the block while frame 2 is searched, a few cycles after a refine request, and checks the restart and the vectors after it. The model's counts of the read watchdog, the write watchdog and the write-response deadline were shown to fail ``dram_stop_recover`` and ``fault_recovery`` seed 3 on a temporary model that counted RD_WDOG twice. The unit case of the write watchdog's expiry in an AW decision fails on the RTL before the fix (``ap_no_aw_in_wr_giveup`` on seeds 1 and 7) and passes after it.
 
 Throughput and full frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``me_full_width`` runs W = 3840 at the 4,259-cycle line period, three exposures at full occupancy with a stagger of 16 and 16 lines, three frames of 64 lines, random motion up to 16 pixels, the ghost test, static and dynamic defect correction, and read latency from 100 to 400 cycles with R gaps and AWREADY stalls. It passes with the drop, pool-full and frame-drop counters at zero, and the vector-time assertion of ``ant_me`` saw every tile row's vectors within one line period of its last line (3,893 cycles at most).
 
-``make full-frame`` ran once on seed 1, on a tree of the same day before the edge rule of the defect detector, the zero-vector margin and the edge-preserving kernel were merged. Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, and the drop counters stayed at zero. The three frames took 28,244,857 cycles and 5,464 s of wall time on a loaded host. It has not been run on the final tree.
+``make full-frame`` ran on seed 1 on the tree with every change of this round except the area changes of ``ant_mrg`` and ``ant_me``. Every one of the 6,220,800 output beats and 1,555,200 reference words matched the model, the drop counters stayed at zero, and the vector-time assertion saw 405 tile rows, the longest 3,893 cycles from the last line to the vectors. The three frames took 28,244,874 cycles and 4,654 s of wall time on a loaded host. It has not been run after the area changes.
 
 Denoising
 ~~~~~~~~~
@@ -516,7 +516,7 @@ Coverage
 
 ``make coverage`` builds the top-level testbench with line and user coverage, runs every test and seed of the list and merges the data. Only files under ``rtl/`` count toward lines and branches. A line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. The target fails when any of ``ing``, ``dpc``, ``mrg``, ``me``, ``tnr``, ``ref`` and ``csr`` is below 90% of its own lines or branches, when a cover point is never hit and the ``[cover]`` section of ``dv/coverage_waivers.txt`` gives no reason for it, and when that file lacks its ``[lines]`` or ``[cover]`` section or has a line the report cannot read. Line exclusions go in the ``[lines]`` section with a reason.
 
-The figures come from the ``.ci/run`` of the Results section (78 runs, 456 s of run time on 8 cores). That run failed on ``rtl/common``, whose RAM wrappers now hold constant functions that pick a macro at elaboration. Verilator counts their lines but never runs them, so they are excluded in the ``[lines]`` section with that reason, and the report was repeated on the same data.
+The figures come from the ``.ci/run`` of the Results section (84 runs, 870 s of run time on 8 cores shared with other jobs). The constant functions of the RAM wrappers, which pick a macro at elaboration, are excluded in the ``[lines]`` section, because Verilator counts their lines but never runs them.
 
 .. list-table::
    :header-rows: 1
@@ -532,28 +532,28 @@ The figures come from the ``.ci/run`` of the Results section (78 runs, 456 s of 
      - 100.0% (101/101)
      - 100.0% (148/148)
    * - ``rtl/mrg``
-     - 100.0% (113/113)
-     - 98.9% (259/262)
+     - 100.0% (150/150)
+     - 97.6% (365/374)
    * - ``rtl/me``
-     - 98.4% (179/182)
-     - 99.6% (241/242)
+     - 96.9% (186/192)
+     - 99.6% (251/252)
    * - ``rtl/tnr``
      - 100.0% (84/84)
      - 98.9% (89/90)
    * - ``rtl/ref``
-     - 100.0% (121/121)
-     - 99.2% (244/246)
+     - 100.0% (122/122)
+     - 99.2% (246/248)
    * - ``rtl/csr``
-     - 100.0% (124/124)
-     - 100.0% (66/66)
+     - 100.0% (125/125)
+     - 100.0% (68/68)
    * - ``rtl/common``
      - 100.0% (27/27)
      - 100.0% (118/118)
    * - Total
-     - 99.4% (837/842)
-     - 99.2% (1355/1366)
+     - 99.1% (883/891)
+     - 98.9% (1475/1492)
 
-72 of the 73 cover points were hit, ``c_slverr_mid_tile_row_motion`` among them through ``fault_slverr_me_row``. ``c_balance2_saturates`` was not, because no test then drove exposure 2's line balance to +63. ``ing_balance2_saturate`` was added for it later. In the coverage build, its run on seed 1 alone hits the point once, so the point is no longer listed in the ``[cover]`` section. The whole list has not been run with coverage since.
+All 73 cover points were hit, ``c_slverr_mid_tile_row_motion`` through ``fault_slverr_me_row`` and ``c_balance2_saturates`` through ``ing_balance2_saturate``. The ``[cover]`` section lists none.
 
 Mutants
 -------
