@@ -66,50 +66,67 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 
 ## Measured results
 
-Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME, on 8 cores shared with other jobs, unless another target is named. That run was of an earlier commit of the same day. The changes after it (two `ant_ref` fixes with their unit tests, `me_reset_search`, the tests of four new mutant rows, the reset values in the register header and the coverage exclusions) were checked by their own runs only: the `ant_ref` unit testbench, the reference proofs, and a rebuild running `fault_recovery`, `me_reset_search`, the write-error, DRAM-stop and register tests, all passing.
+Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME, of the commit that has every RTL, test and model change of this README, on 8 cores shared with a layout run, a synthesis and the full-frame run, unless another target is named. Later commits change documentation only.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 78 of 78 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
+| Top-level tests | 84 of 84 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
 | Tests through the macro models | 4 of 4 runs pass | all pass | `make test-macros` |
 | Unit testbenches | 9 of 9 runs pass | all pass | `make unit` |
 | Throughput at W = 3840, 4,259-cycle line period, three exposures at full occupancy, stagger 16 and 16, random motion, read latency 100 to 400 cycles, every feature on | three 64-line frames, no dropped line, pixel or frame, every tile row's vectors within one line period of its last line (3,893 cycles at most) | no drop | `make test` (`me_full_width`) |
-| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, no drop, 28.2 million cycles, 5,464 s wall time, on a tree of the same day before the last denoiser, search and defect changes | no drop, all match | `make full-frame` (outside CI) |
+| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.2 million cycles, 4,654 s wall time; run on the tree before the area changes of `ant_mrg` and `ant_me` | no drop, all match | `make full-frame` (outside CI) |
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
 | Monotonic ramp across every knee | no falling step on 354 ramps, with and without the ghost test | none | `make accuracy` |
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
-| PSNR gain after 8 static frames, reset values | +3.33 dB textured, +3.62 dB smooth | at least 4 dB | `make psnr` |
-| PSNR change in the moving region, reset values | -0.00 dB on both moving sequences, with 580 of 2,408 and 2,406 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
-| Line and branch coverage | 99.4% of lines and 99.2% of branches over 78 runs, every unit at 97.8% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason (the run itself failed on them, and the report was repeated on its data with the exclusion) | 90% per unit | `make coverage` |
-| Cover points | 72 of 73 hit, the five corner cases of the requirements among them; `c_balance2_saturates` is listed with its reason | all hit or listed | `make coverage` |
-| Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven unbounded, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47, the fill-stop beat to depth 16, four cover tasks reached (the depth-47 task also on the final tree, 998 s) | all proven | `make formal` |
-| Mutants | 34 rows on the final tree: 29 killed by their test, M03 proved equivalent with eqy, M01 and M17 waived with a reason, M33 and M38 listed as known survivors (reset values that no output shows) | all killed, at most two waived | `make mutants` (run on a rebuild of the final tree after the CI run, whose own mutant step predates the tests of M37 to M40) |
+| PSNR gain after 8 static frames, reset values | +4.94 dB textured, +5.68 dB smooth | at least 4 dB | `make psnr` |
+| PSNR change in the moving region, reset values | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
+| Line and branch coverage | 99.1% of lines and 98.9% of branches over 84 runs, every unit at 96.9% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
+| Cover points | 73 of 73 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
+| Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,180 s), the fill-stop beat to depth 16, four cover tasks reached | all proven | `make formal` |
+| Mutants | 34 rows: 29 killed by their test, M03 proved equivalent with eqy, M01 and M17 waived with a reason, M33 and M38 listed as known survivors (reset values that no output shows) | all killed, at most two waived | `make mutants` |
 
 ### Synthesis and timing
 
-`make synth` (whole design, ASAP7, Yosys with the slang front end and area mapping, OpenSTA at 575 MHz, slow corner, data pins only before placement) finished in 144 minutes, on the tree of the start of the last day, with the RAM wrappers of that time.
+`make synth ABC_AREA=1` (whole design, ASAP7, Yosys with the slang front end and area mapping, OpenSTA at 575 MHz, slow corner, data pins only before placement) took 148 minutes on the tree with every fix of this round but before the area changes of `ant_mrg` and `ant_me`. The three failing paths of the previous run are gone: `ant_ref`'s fill data into `ant_me`'s binning now meets by 62.1 ps, the fill data register by 151.8 ps and the APB outputs by 779.8 ps. A new one fails: the DPC map write data of `ant_csr` drives the write data pins of the 64 fakeram7_64x25 macros of `ant_dpc`'s defect map, which the least-waste mapping brought in, on an unbuffered net.
 
-| Unit | Cells | Worst setup slack | Path |
-| --- | ---: | ---: | --- |
-| `ant_ing` | 79,930 | -218.2 ps | port period counter to the pool count, 52 levels |
-| `ant_dpc` | 117,753 | +729.5 ps | |
-| `ant_mrg` | 343,748 | +274.8 ps | |
-| `ant_me` | 243,722 | -609.3 ps | `ant_ref` fill data into the reference binning of `ant_me`, 19 levels |
-| `ant_tnr` | 94,900 | +622.6 ps | |
-| `ant_ref` | 226,402 | -13.3 ps | fill data register with its enable, 2 levels |
-| `ant_csr` | 11,302 | +831.8 ps | |
-| top | 5 | -17,744 ps | reset synchronizer to `pready` through the unbuffered reset net |
-| total | 1,117,762 and 322 macros | 2,264 failing endpoints | |
+| Unit | Cells | Macros | Macro bits | Worst setup slack | Path |
+| --- | ---: | ---: | ---: | ---: | --- |
+| `ant_ing` | 81,755 | 360 | 2,949,120 | +239.5 ps | |
+| `ant_dpc` | 121,695 | 172 | 987,136 | -462.7 ps | `ant_csr` map write data to the map macros' write data, 1 level |
+| `ant_mrg` | 338,060 | 0 | 0 | +244.8 ps | |
+| `ant_me` | 246,593 | 212 | 1,742,848 | +62.1 ps | |
+| `ant_tnr` | 244,305 | 20 | 163,840 | +379.9 ps | |
+| `ant_ref` | 226,938 | 616 | 5,046,272 | +151.8 ps | |
+| `ant_csr` | 11,747 | 0 | 0 | -833.6 ps | map write data register through its own enable, loaded by the 64 macro pins, 2 levels |
+| top | | | | +779.8 ps | `penable` to `prdata` |
+| total | 1,271,098 | 1,380 | 10,889,216 | 1,559 failing endpoints | |
 
-Since then the units were synthesized one at a time, with the port delays of the SDC standing in for their neighbours (`make synth-unit-<unit>`):
+Each unit is also synthesized on its own, with the port delays of the SDC standing in for its neighbours (`make synth-unit-<unit>`, ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement):
 
-| Unit | Cells | Macros | Worst setup slack |
-| --- | ---: | ---: | ---: |
-| `ant_ing` | 75,280 | 60 of 256 x 256 | +473.0 ps |
-| `ant_dpc` | 115,090 | 34 of 256 x 256 | +724.6 ps |
-| `ant_me` | 244,135 | 212, least-waste mapping | +286.1 ps |
-| `ant_tnr` | 192,052 | 4 of 256 x 256 | +202.4 ps |
-| `ant_csr` | 11,554 | none | +788.4 ps (`make synth-tree-csr`) |
+| Unit | Cells | Macros | Worst setup slack | Tree |
+| --- | ---: | ---: | ---: | --- |
+| `ant_ing` | 75,280 | 60 of 256 x 256 | +473.0 ps | the unit's final RTL with the RAM wrappers before the least-waste macro choice |
+| `ant_dpc` | 115,090 | 34 of 256 x 256 | +724.6 ps | the unit's final RTL with the RAM wrappers before the least-waste macro choice |
+| `ant_mrg` | 321,604 | none | +424.4 ps | one reciprocal change that was reverted after the run, area mapping |
+| `ant_me` | 197,743 | 212, least-waste mapping | +205.9 ps | RTL of the final tree |
+| `ant_tnr` | 192,052 | 4 of 256 x 256 | +202.4 ps | the unit's final RTL with the RAM wrappers before the least-waste macro choice |
+| `ant_tnr_lane` | 35,362 | none | +241.4 ps | RTL of the final tree |
+| `ant_ref` | 213,694 | 616, least-waste mapping | +83.3 ps | RTL of the final tree |
+| `ant_csr` | 11,282 | none | +805.8 ps | RTL of the final tree |
+
+The area review of the three largest units by cells took 18,600 cells out of `ant_mrg` (the lane carries the 12-bit pixels to the stage that normalizes them instead of three 28-bit values, the ghost difference starts where its inputs already are, exposure 0's fixed ratio of 1.0 becomes shifts, the share products keep only the bits the weight sum's range leaves) and 41,341 out of `ant_me` in `make synth-tree-me` (the fill register holds the eight greens only, the refine reuses the current lines of candidate row 0 for rows 1 and 2, a 9-way select replaces a general shifter, the coarse window loads straight from the reference reads, absolute differences keep a negative value inverted and add its sign in the first sum, each coarse window row's bank mux has the 4 to 8 inputs the row can reach, and the search compands only the two greens it uses). In `ant_ref` the fill data register lost its synchronous clear. Cells per sub-module of `ant_mrg` and `ant_me` from `make synth-tree-<unit>`:
+
+| Sub-module | Cells before | Cells after |
+| --- | ---: | ---: |
+| `ant_mrg_expo` (12) | 255,776 | 223,811 |
+| `ant_mrg_lane` (4) | 144,904 | 112,820 |
+| `ant_mrg_recip` (17) | 99,246 | 99,246 |
+| `ant_mrg_setup` | 22,429 | 22,429 |
+| `ant_mrg_noise` | 6,919 | 6,919 |
+| `ant_me_coarse` | 94,312 | 59,241 |
+| `ant_me_refine` | 75,767 | 69,802 |
+| `ant_me` own logic | 41,282 | 41,248 |
+| `ant_me` vector table (two flop banks) | 31,960 | 31,960 |
 
 Memory bits used against macro bits placed, with each array in the platform macro that places the fewest bits (`make mem-table-rtl`):
 
@@ -124,21 +141,27 @@ Memory bits used against macro bits placed, with each array in the platform macr
 
 ### Layout and gate level
 
-`make pnr` has not finished for any block. The one run, `ant_csr` whole (11,151 cells), reached detailed routing with no setup violation after clock tree synthesis at the slow corner (worst slack +447 ps) and was stopped in the router's third pass with 231 violations left. `make gls`: the synthesized `ant_csr` netlist in place of its RTL passes `clean_recursion`, and the whole synthesized design started from X in Icarus leaves reset with every control output known.
+`make pnr` lays out `ant_csr` whole and `ant_tnr_lane`, one of the four identical lanes of `ant_tnr`, from the one `syn/config.mk` and `syn/constraint.sdc` at 575 MHz, with separate minimum and maximum delays on every port. The other units are past the 50,000 cells one run fits on this host's 24 GB and are not laid out (see Known issues). Figures from `scripts/pnr_report.py` after the flow's final report:
+
+| Block | Cells after synthesis | WC setup | WC hold | BC setup | BC hold | DRC, unrouted | Area, utilization | Run time |
+| --- | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
+| `ant_csr` | 11,282 | +941.3 ps | +42.2 ps | +1,160.3 ps | +99.7 ps | 0, 0 | 1,726 um^2, 46% | 100 min |
+| `ant_tnr_lane` | 35,362 | +55.7 ps | +53.2 ps | +938.5 ps | +23.7 ps | 0, 0 | 5,329 um^2, 42% | 159 min |
+
+Recovery and removal are timed with the data. In `ant_csr` their worst slacks are those of setup and hold, and `ant_tnr_lane` has no asynchronous reset pin. The `ant_csr` layout is of the tree before the reset value of DPC_CTRL changed from 256 to 640, which is the only difference in that unit's RTL. The `ant_tnr_lane` layout is of RTL identical to the final tree's.
+
+`make gls GLS_NETLIST=<routed netlist of ant_csr>`: the routed `ant_csr` netlist in place of its RTL passes `clean_recursion`, and the design with that netlist, started from X in Icarus, leaves reset with every control output known.
 
 ## Known issues
 
-This is not a release. It lists every missed target, failing check and missing piece.
+This is not a release: five of the seven units have not been laid out, and the whole design has not been timed after placement. The list names every missed target, failing check and missing piece.
 
-- Denoising: the static gain at the reset values is +3.33 and +3.62 dB, below 4 dB. With dynamic defect detection off it is +4.94 and +5.68 dB (`make psnr PSNR_ARGS=+DPCD_EN=0`, before the last defect changes), so the detector costs the static scenes more than a dB, for a reason not yet found. The moving-region figures of -0.00 dB come from pixels whose neighbours are all left out, so they pass through.
-- Timing at full size: `ant_me` misses by 609 ps on the path from `ant_ref`'s fill data into the reference binning, which needs a register stage at the binning input. `ant_ref` misses by 13.3 ps on a fill data register. The reset to `pready` path shows -17.7 ns before placement, because `pready` hangs on the unbuffered reset net. `ant_ing` was -218 ps at full size before its timing rework and meets by 473 ps on its own since, but the whole design has not been synthesized again.
-- Area: `ant_tnr` grew from 89,317 to 192,052 cells with the edge-preserving kernel, whose eight neighbour tests per pixel each take a 36-bit product. `ant_me` has 244,135 cells and `ant_mrg` 343,748. No area review of these three has been done.
-- Layout: no block has been laid out to the end, and no unit over 50,000 cells has a slice or reduced-width configuration yet (`ANT_MAX_WIDTH` is a localparam without an override).
-- The full-frame run is of a tree before the last denoiser, search and defect changes.
+- Layout: `make pnr` covers `ant_csr` whole and `ant_tnr_lane`, one of the four lanes of `ant_tnr`. `ant_ing` (75,280 cells), `ant_dpc` (115,090), `ant_mrg` (321,604), `ant_me` (197,743) and `ant_ref` (213,694) are past the 50,000 cells one run fits on this host and have no laid-out slice or reduced-width configuration (`ANT_MAX_WIDTH` is a localparam without an override), so the release's layout is missing for them.
+- Timing at full size: `make synth` misses by 833.6 ps before placement on the DPC map write data of `ant_csr`, which drives the write data pins of the 64 fakeram7_64x25 macros of the defect map on one unbuffered net (1,559 failing endpoints in all, the worst of `ant_csr` and `ant_dpc` on that data, and every other unit meeting). It needs a register copy per group of map macros in `ant_dpc_map`. That run was of the tree before the area changes of `ant_mrg` and `ant_me`, and timing after placement exists only for the two layouts.
+- `ant_me`'s vector table is two 240 x 12 banks in flops (31,960 cells), because each is under the RAM wrapper's 4,096-bit macro threshold. One 480 x 12 bank written only outside the read phase would map to eight macros, at the cost of up to three cycles of beat timing; not done.
 - Mutants M33 (reset value of a binning stage's valid in `ant_me_bin`) and M38 (reset value of the ingress frame parity) survive every test and are listed as known survivors. Both change a reset value that no output can show, but eqy on their modules cannot prove that. Two further rows (M01, M17) are waived with a reason, M03 is proved equivalent.
-- `fault_recovery` runs with dynamic defect detection off and at 64 or 128 pixels.
-- The model does not count the read and write watchdogs and the write-response deadline, so tests check those counters themselves.
-- A new AW can still be decided in the cycle in which the write watchdog fires. It is then counted as stale and its beats go out with WSTRB zero, so nothing wrong is written, but it is issued one cycle into the give-up.
+- The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
+- The model does not see output stalls, which the frame timeout also counts, so tests that stall the output for long raise FRAME_TIMEOUT (`me_enable_toggle` uses 128 line periods).
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
 - F = 0 merge rounding exceeds 0.5% up to about 107 codes (a limit of the format, stated).
