@@ -562,7 +562,7 @@ Mutants
 
 The table holds 34 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), M13 left with the linear kernel of ``ant_tnr``, and M23, M24, M26 and M27 left when the ingress line classification moved into new files. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. ``ing_balance_saturate`` now drives the balance to its +63 saturation, and a copy with M27's change made in the new balance module fails it. It also kills M39.
 
-``make mutants`` on the final tree reported 32 passed, 0 failed and 2 skipped (the known survivors). Five rows are not killed by a test:
+``make mutants`` in the ``.ci/run`` of the Results section reported 32 passed, 0 failed and 2 skipped (the known survivors). The rows follow lines that moved in this round by their text, and their line numbers were brought up to date. Five rows are not killed by a test:
 
 - M03 widens a zero extension whose extra bits the assignment drops, and eqy proves it equivalent to the original unit.
 - M01 and M17 change reset values that the logic overwrites before it reads them, and are waived with that reason.

@@ -114,7 +114,7 @@ Each unit is also synthesized on its own, with the port delays of the SDC standi
 | `ant_ref` | 213,694 | 616, least-waste mapping | +83.3 ps | RTL of the final tree |
 | `ant_csr` | 11,282 | none | +805.8 ps | RTL of the final tree |
 
-The area review of the three largest units by cells took 18,600 cells out of `ant_mrg` (the lane carries the 12-bit pixels to the stage that normalizes them instead of three 28-bit values, the ghost difference starts where its inputs already are, exposure 0's fixed ratio of 1.0 becomes shifts, the share products keep only the bits the weight sum's range leaves) and 41,341 out of `ant_me` in `make synth-tree-me` (the fill register holds the eight greens only, the refine reuses the current lines of candidate row 0 for rows 1 and 2, a 9-way select replaces a general shifter, the coarse window loads straight from the reference reads, absolute differences keep a negative value inverted and add its sign in the first sum, each coarse window row's bank mux has the 4 to 8 inputs the row can reach, and the search compands only the two greens it uses). In `ant_ref` the fill data register lost its synchronous clear. Cells per sub-module of `ant_mrg` and `ant_me` from `make synth-tree-<unit>`:
+The area review of the three largest units by cells took 18,600 cells out of `ant_mrg` (the lane carries the 12-bit pixels to the stage that normalizes them instead of three 28-bit values, the ghost difference starts where its inputs already are, exposure 0's fixed ratio of 1.0 becomes shifts, the share products keep only the bits the weight sum's range leaves) and 41,341 out of `ant_me` in `make synth-tree-me` (the fill register holds the eight greens only, the refine reuses the current lines of candidate row 0 for rows 1 and 2, a 9-way select replaces a general shifter, the coarse window loads straight from the reference reads, absolute differences keep a negative value inverted and add its sign in the first sum, each coarse window row's bank mux has the 4 to 8 inputs the row can reach, and the search compands only the two greens it uses). In `ant_ref` the fill data register lost its synchronous clear. Cells per sub-module of `ant_mrg` and `ant_me` from `make synth-tree-<unit>` (the after run of `ant_mrg` had a reciprocal change that was then reverted, so the reciprocal's row gives the figure of its unchanged RTL):
 
 | Sub-module | Cells before | Cells after |
 | --- | ---: | ---: |
@@ -137,7 +137,7 @@ Memory bits used against macro bits placed, with each array in the platform macr
 | `ant_me` | 1,633,920 | 200 fakeram7_256x32, 12 fakeram7_256x34 | 1,742,848 |
 | `ant_ref` | 3,194,880 | 600 fakeram7_128x64, 16 fakeregfile_128x64 | 5,046,272 |
 | `ant_tnr` | 153,600 | 20 fakeram7_256x32 | 163,840 |
-| total | 8,674,944 | 1,396 | 10,889,216 (80% used, 43% with 256 x 256 macros alone) |
+| total | 8,674,944 | 1,380 | 10,889,216 (80% used, 43% with 256 x 256 macros alone) |
 
 ### Layout and gate level
 
