@@ -107,14 +107,14 @@ Each unit is also synthesized on its own, with the port delays of the SDC standi
 | --- | ---: | ---: | ---: | --- |
 | `ant_ing` | 75,280 | 60 of 256 x 256 | +473.0 ps | the unit's final RTL with the RAM wrappers before the least-waste macro choice |
 | `ant_dpc` | 115,090 | 34 of 256 x 256 | +724.6 ps | the unit's final RTL with the RAM wrappers before the least-waste macro choice |
-| `ant_mrg` | 321,604 | none | +424.4 ps | one reciprocal change that was reverted after the run, area mapping |
+| `ant_mrg` | 332,333 | none | +401.6 ps | RTL of the final tree, area mapping |
 | `ant_me` | 197,743 | 212, least-waste mapping | +205.9 ps | RTL of the final tree |
 | `ant_tnr` | 192,052 | 4 of 256 x 256 | +202.4 ps | the unit's final RTL with the RAM wrappers before the least-waste macro choice |
 | `ant_tnr_lane` | 35,362 | none | +241.4 ps | RTL of the final tree |
 | `ant_ref` | 213,694 | 616, least-waste mapping | +83.3 ps | RTL of the final tree |
 | `ant_csr` | 11,282 | none | +805.8 ps | RTL of the final tree |
 
-The area review of the three largest units by cells took 18,600 cells out of `ant_mrg` (the lane carries the 12-bit pixels to the stage that normalizes them instead of three 28-bit values, the ghost difference starts where its inputs already are, exposure 0's fixed ratio of 1.0 becomes shifts, the share products keep only the bits the weight sum's range leaves) and 41,341 out of `ant_me` in `make synth-tree-me` (the fill register holds the eight greens only, the refine reuses the current lines of candidate row 0 for rows 1 and 2, a 9-way select replaces a general shifter, the coarse window loads straight from the reference reads, absolute differences keep a negative value inverted and add its sign in the first sum, each coarse window row's bank mux has the 4 to 8 inputs the row can reach, and the search compands only the two greens it uses). In `ant_ref` the fill data register lost its synchronous clear. Cells per sub-module of `ant_mrg` and `ant_me` from `make synth-tree-<unit>` (the after run of `ant_mrg` had a reciprocal change that was then reverted, so the reciprocal's row gives the figure of its unchanged RTL):
+The area review of the three largest units by cells took 7,871 cells out of `ant_mrg` in `make synth-unit-mrg` (340,204 before) (the lane carries the 12-bit pixels to the stage that normalizes them instead of three 28-bit values, the ghost difference starts where its inputs already are, exposure 0's fixed ratio of 1.0 becomes shifts, the share products keep only the bits the weight sum's range leaves) and 41,341 out of `ant_me` in `make synth-tree-me` (the fill register holds the eight greens only, the refine reuses the current lines of candidate row 0 for rows 1 and 2, a 9-way select replaces a general shifter, the coarse window loads straight from the reference reads, absolute differences keep a negative value inverted and add its sign in the first sum, each coarse window row's bank mux has the 4 to 8 inputs the row can reach, and the search compands only the two greens it uses). In `ant_ref` the fill data register lost its synchronous clear. Cells per sub-module of `ant_mrg` and `ant_me` from `make synth-tree-<unit>` (the after run of `ant_mrg` had a reciprocal change that was then reverted, so the reciprocal's row gives the figure of its unchanged RTL):
 
 | Sub-module | Cells before | Cells after |
 | --- | ---: | ---: |
@@ -156,7 +156,7 @@ Recovery and removal are timed with the data. In `ant_csr` their worst slacks ar
 
 This is not a release: five of the seven units have not been laid out, and the whole design has not been timed after placement. The list names every missed target, failing check and missing piece.
 
-- Layout: `make pnr` covers `ant_csr` whole and `ant_tnr_lane`, one of the four lanes of `ant_tnr`. `ant_ing` (75,280 cells), `ant_dpc` (115,090), `ant_mrg` (321,604), `ant_me` (197,743) and `ant_ref` (213,694) are past the 50,000 cells one run fits on this host and have no laid-out slice or reduced-width configuration (`ANT_MAX_WIDTH` is a localparam without an override), so the release's layout is missing for them.
+- Layout: `make pnr` covers `ant_csr` whole and `ant_tnr_lane`, one of the four lanes of `ant_tnr`. `ant_ing` (75,280 cells), `ant_dpc` (115,090), `ant_mrg` (332,333), `ant_me` (197,743) and `ant_ref` (213,694) are past the 50,000 cells one run fits on this host and have no laid-out slice or reduced-width configuration (`ANT_MAX_WIDTH` is a localparam without an override), so the release's layout is missing for them.
 - Timing at full size: `make synth` misses by 833.6 ps before placement on the DPC map write data of `ant_csr`, which drives the write data pins of the 64 fakeram7_64x25 macros of the defect map on one unbuffered net (1,559 failing endpoints in all, the worst of `ant_csr` and `ant_dpc` on that data, and every other unit meeting). It needs a register copy per group of map macros in `ant_dpc_map`. That run was of the tree before the area changes of `ant_mrg` and `ant_me`, and timing after placement exists only for the two layouts.
 - `ant_me`'s vector table is two 240 x 12 banks in flops (31,960 cells), because each is under the RAM wrapper's 4,096-bit macro threshold. One 480 x 12 bank written only outside the read phase would map to eight macros, at the cost of up to three cycles of beat timing; not done.
 - Mutants M33 (reset value of a binning stage's valid in `ant_me_bin`) and M38 (reset value of the ingress frame parity) survive every test and are listed as known survivors. Both change a reset value that no output can show, but eqy on their modules cannot prove that. Two further rows (M01, M17) are waived with a reason, M03 is proved equivalent.
