@@ -1,0 +1,4 @@
+Grid build
+----------
+
+This section is written with the grid unit.

@@ -1,0 +1,4 @@
+Quads, luma and log2
+--------------------
+
+This section is written with the guide and splat units.

@@ -1,0 +1,4 @@
+Slice and output map
+--------------------
+
+This section is written with the slice and map units.

@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/common/ant_reset_sync.v
+rtl/common/ant_fifo.v
+rtl/common/ant_ram_sp.v
+rtl/common/ant_ram_sp_tile.v
+rtl/ltm/ant_ltm_in.v
+rtl/ltm/ant_ltm_guide.v
+rtl/ltm/ant_ltm_splat.v
+rtl/ltm/ant_ltm_grid.v
+rtl/ltm/ant_ltm_slice.v
+rtl/ltm/ant_ltm_map.v
+rtl/ltm/ant_ltm_csr.v
+rtl/ltm/ant_ltm_top.v
