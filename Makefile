@@ -40,6 +40,7 @@ elab:
 -include dv/macros/macros.mk
 -include dv/gls/gls.mk
 -include syn/pnr.mk
+-include dv/ltm/ltm.mk
 
 clean:
 	rm -rf $(BUILD)
