@@ -1,0 +1,34 @@
+# LOCAL TONE MAPPER SIMULATION
+# The class-based testbench with every checker under dv/ltm/checkers bound into the build.
+LTM_SIM_DIR ?= $(BUILD)/ltm_sim
+LTM_SIM_JOBS ?= 2
+LTM_TEST_JOBS ?= 2
+LTM_TESTS ?= dv/ltm/tests/tests.txt
+LTM_KNOWN ?= dv/ltm/tests/known_failing.txt
+
+LTM_CHECKERS := $(sort $(wildcard dv/ltm/checkers/*.sv))
+LTM_SIM_SOURCES := dv/ltm/model/ant_ltm_model_pkg.sv dv/ltm/tb/ant_ltm_tb_if.sv \
+	dv/ltm/tb/ant_ltm_tb_pkg.sv $(LTM_CHECKERS) dv/ltm/tb/ant_ltm_tb_top.sv
+LTM_SIM_DEPS := $(wildcard rtl/ltm/*.v rtl/common/*.v rtl/include/ant_ltm_*.vh \
+	dv/ltm/model/*.sv dv/ltm/model/*.svh dv/ltm/tb/*.sv dv/ltm/tb/*.svh) $(LTM_CHECKERS) $(LTM_F)
+LTM_SIM_BIN := $(LTM_SIM_DIR)/obj/Vant_ltm_tb_top
+
+LTM_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(LTM_SIM_JOBS) \
+	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 \
+	--x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	-Irtl/include -Idv/ltm/tb -Idv/ltm/model \
+	--top-module ant_ltm_tb_top -Mdir $(LTM_SIM_DIR)/obj -o Vant_ltm_tb_top
+
+.PHONY: ltm-sim ltm-test
+
+ltm-sim: $(LTM_SIM_BIN)
+
+$(LTM_SIM_BIN): $(LTM_SIM_DEPS)
+	@mkdir -p $(LTM_SIM_DIR)
+	verilator $(LTM_SIM_FLAGS) -f $(LTM_F) $(LTM_SIM_SOURCES) > $(LTM_SIM_DIR)/build.log 2>&1 || \
+		(tail -40 $(LTM_SIM_DIR)/build.log; exit 1)
+
+ltm-test: $(LTM_SIM_BIN)
+	bash dv/tests/run_tests.sh $(LTM_SIM_BIN) $(LTM_SIM_DIR)/logs $(LTM_TESTS) $(LTM_KNOWN) \
+		$(LTM_TEST_JOBS)

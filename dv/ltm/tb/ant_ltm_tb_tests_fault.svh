@@ -1,0 +1,235 @@
+// INPUT FAULTS
+// Two clean frames build a grid, a faulted frame follows, then clean frames. The faulted
+// frame's grid must never serve the next one, which keeps the grid of the frame before it.
+class ant_ltm_fault_test extends ant_ltm_test;
+  int clean_after = 2;
+  int drops = 1;
+
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual function void fault(ant_ltm_frame_spec f);
+  endfunction
+
+  virtual task body();
+    ant_ltm_frame_spec f;
+    prepare();
+    env.configure(setup);
+    send_frames(2, 30);
+    f = next_frame();
+    fault(f);
+    env.stream.add_frame(f);
+    send_frames(clean_after, 30);
+    env.drain();
+    check();
+  endtask
+
+  virtual task prepare();
+  endtask
+
+  virtual function void check();
+    ant_ltm_frame faulted;
+    if (env.model.frames.size() < 4) begin
+      ant_ltm_log::error($sformatf("only %0d frames opened", env.model.frames.size()));
+      return;
+    end
+    faulted = env.model.frames[2];
+    if (!faulted.fault) ant_ltm_log::error("the model saw no fault in frame 2");
+    if (env.model.frames[3].active != env.model.frames[1].built)
+      ant_ltm_log::error("frame 3 does not keep the grid of frame 1");
+    expect_count(LTM_EV_GRID_DROP, drops);
+  endfunction
+endclass
+
+class test_ltm_fault_short extends ant_ltm_fault_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual function void fault(ant_ltm_frame_spec f);
+    f.short_lines[5] = 10;
+    f.short_lines[12] = 1;
+    f.short_lines[63] = 63;
+  endfunction
+
+  virtual function void check();
+    super.check();
+    expect_count(LTM_EV_SHORT_LINE, 3);
+  endfunction
+endclass
+
+class test_ltm_fault_long extends ant_ltm_fault_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual function void fault(ant_ltm_frame_spec f);
+    f.long_lines[3] = 1;
+    f.long_lines[8] = 7;
+    f.long_lines[40] = 70;
+  endfunction
+
+  virtual function void check();
+    super.check();
+    expect_count(LTM_EV_LONG_LINE, 3);
+  endfunction
+endclass
+
+// A frame cut inside a line, then one cut at a line boundary, each followed at once by the
+// next frame start.
+class test_ltm_fault_cut extends ant_ltm_fault_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+    clean_after = 3;
+    drops = 2;
+  endfunction
+
+  virtual function void fault(ant_ltm_frame_spec f);
+    f.cut_line = 21;
+    f.cut_beats = 10;
+  endfunction
+
+  virtual task body();
+    ant_ltm_frame_spec f;
+    env.configure(setup);
+    send_frames(2, 30);
+    f = next_frame();
+    fault(f);
+    env.stream.add_frame(f);
+    send_frames(2, 30);
+    f = next_frame();
+    f.cut_line = 30;
+    f.cut_beats = 0;
+    env.stream.add_frame(f);
+    send_frames(2, 30);
+    env.drain();
+    check();
+  endtask
+
+  virtual function void check();
+    super.check();
+    if (env.model.frames.size() == 8 && env.model.frames[6].active != env.model.frames[4].built)
+      ant_ltm_log::error("frame 6 does not keep the grid of frame 4");
+    expect_count(LTM_EV_CUT_FRAME, 2);
+  endfunction
+endclass
+
+// A pause one cycle short of the timeout, then a frame that stops and times out, beats with
+// no frame open, and clean frames.
+class test_ltm_fault_timeout extends ant_ltm_fault_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task prepare();
+    setup.fto = 300;
+  endtask
+
+  virtual task body();
+    ant_ltm_frame_spec f;
+    prepare();
+    env.configure(setup);
+    send_frames(1, 30);
+    f = next_frame();
+    f.gaps[17*4096+9] = setup.fto - 1;
+    f.gaps[18*4096+0] = setup.fto - 1;
+    f.frame_gap = 30;
+    env.stream.add_frame(f);
+    f = next_frame();
+    f.cut_line = 21;
+    f.cut_beats = 7;
+    f.frame_gap = 2 * setup.fto;
+    env.stream.add_frame(f);
+    f = next_frame();
+    f.outside_before = 5;
+    env.stream.add_frame(f);
+    send_frames(1, 30);
+    env.drain();
+    check();
+  endtask
+
+  virtual function void check();
+    super.check();
+    expect_count(LTM_EV_TIMEOUT, 1);
+    expect_count(LTM_EV_OUTSIDE_BEAT, 5);
+    expect_count(LTM_EV_CUT_FRAME, 0);
+  endfunction
+endclass
+
+class test_ltm_fault_extra extends ant_ltm_fault_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual function void fault(ant_ltm_frame_spec f);
+    f.extra_beats = 9;
+    f.extra_last = 1;
+  endfunction
+
+  virtual function void check();
+    super.check();
+    expect_count(LTM_EV_EXTRA_BEAT, 9);
+  endfunction
+endclass
+
+// Beats before the first frame, then a frame start with CTRL.EN 0 after a complete frame
+class test_ltm_fault_outside extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    ant_ltm_frame_spec f;
+    ant_ltm_setup off;
+    env.configure(setup);
+    f = next_frame();
+    f.outside_before = 12;
+    f.frame_gap = 30;
+    env.stream.add_frame(f);
+    send_frames(1, 30);
+    env.wait_stream_idle();
+    env.wait_cycles(100);
+    off = setup.copy();
+    off.en = 0;
+    env.configure(off);
+    f = next_frame();
+    f.height = 2;  // two short lines' worth of beats, all dropped
+    env.stream.add_frame(f);
+    env.wait_stream_idle();
+    env.wait_cycles(100);
+    env.configure(setup);
+    send_frames(2, 30);
+    env.drain();
+    expect_count(LTM_EV_OUTSIDE_BEAT, 12);
+    expect_count(LTM_EV_EXTRA_BEAT, 2 * setup.width / 4);
+    expect_count(LTM_EV_GRID_DROP, 1);
+    if (env.model.frames.size() == 4 && env.model.frames[2].active != env.model.frames[0].built)
+      ant_ltm_log::error("frame 2 does not keep the grid of frame 0 after extra beats");
+    if (env.model.frames.size() == 4 && env.model.frames[3].active == null)
+      ant_ltm_log::error("frame 3 has no grid");
+  endtask
+endclass
+
+// Random gaps in the input valid, between lines and between frames
+class test_ltm_fault_gaps extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    setup.fto = 2000;
+    env.configure(setup);
+    for (int i = 0; i < 4; i++) begin
+      ant_ltm_frame_spec f = next_frame();
+      f.valid_gap_percent = 30;
+      f.valid_gap_max = 8;
+      f.line_gap = 17;
+      f.frame_gap = 3000;
+      env.stream.add_frame(f);
+    end
+    env.drain();
+    expect_count(LTM_EV_TIMEOUT, 0);
+    expect_grid_frames(3);
+  endtask
+endclass
