@@ -137,7 +137,8 @@ class ant_ltm_model;
     end
     put_beat(data);
     if (beat == cfg().beats()) begin
-      if (!last) begin
+      // Line H-1 ends at its last beat, and what follows it up to TLAST is extra.
+      if (!last && line != cfg().height - 1) begin
         csr.raise(LTM_EV_LONG_LINE);
         line_repaired = 1;
         dropping = 1;

@@ -352,6 +352,10 @@ class ant_ltm_env;
                       frames_checked, beats_checked, beats_lost_in_reset, resets));
     ant_ltm_log::info($sformatf("stream beats %0d, frames opened %0d, cycles %0d",
                                 stream.beats_sent, model.frames_opened, now()));
+    ant_ltm_log::info($sformatf("model events: done %0d short %0d long %0d cut %0d timeout %0d extra %0d outside %0d drop %0d",
+                                model.csr.raised[0], model.csr.raised[1], model.csr.raised[2],
+                                model.csr.raised[3], model.csr.raised[4], model.csr.raised[5],
+                                model.csr.raised[6], model.csr.raised[7]));
     if (frames_checked == 0) ant_ltm_log::error("no output frame was checked");
     if (ant_ltm_log::errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else

@@ -68,11 +68,13 @@ class test_ltm_fault_long extends ant_ltm_fault_test;
     f.long_lines[3] = 1;
     f.long_lines[8] = 7;
     f.long_lines[40] = 70;
+    f.long_lines[63] = 5;
   endfunction
 
   virtual function void check();
     super.check();
     expect_count(LTM_EV_LONG_LINE, 3);
+    expect_count(LTM_EV_EXTRA_BEAT, 5);
   endfunction
 endclass
 
@@ -231,5 +233,78 @@ class test_ltm_fault_gaps extends ant_ltm_test;
     env.drain();
     expect_count(LTM_EV_TIMEOUT, 0);
     expect_grid_frames(3);
+  endtask
+endclass
+
+// Random faults, gaps and back-pressure over a run of frames
+class test_ltm_random_faults extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    ant_ltm_rng r = new(env.seed, 21);
+    setup.fto = 400;
+    setup.s_sel = r.range(0, 1);
+    setup.cfa = r.range(0, 3);
+    env.sink.mode = LTM_SINK_RANDOM;
+    env.sink.ready_percent = 60;
+    env.configure(setup);
+    for (int i = 0; i < 10; i++) begin
+      ant_ltm_frame_spec f = next_frame();
+      int kind = r.range(0, 7);
+      f.valid_gap_percent = 5;
+      f.valid_gap_max = 5;
+      f.frame_gap = r.range(0, 200);
+      case (kind)
+        0: f.short_lines[r.range(0, 63)] = r.range(1, 63);
+        1: f.long_lines[r.range(0, 63)] = r.range(1, 80);
+        2: begin
+          f.cut_line = r.range(1, 63);
+          f.cut_beats = r.range(0, 63);
+        end
+        3: begin
+          f.cut_line = r.range(0, 63);
+          f.cut_beats = r.range(1, 63);
+          f.frame_gap = 1000;
+        end
+        4: f.extra_beats = r.range(1, 20);
+        5: f.outside_before = r.range(1, 5);
+        default: ;
+      endcase
+      ant_ltm_log::info($sformatf("frame %0d: fault kind %0d", i, kind));
+      env.stream.add_frame(f);
+    end
+    env.drain();
+    if (env.model.frames.size() < 10)
+      ant_ltm_log::error($sformatf("only %0d frames opened", env.model.frames.size()));
+  endtask
+endclass
+
+// Reset while the output is held off, then clean frames
+class test_ltm_reset_stall extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    bit [31:0] v;
+    env.configure(setup);
+    send_frames(3);
+    env.wait_frame_line(1, 10);
+    env.sink.stall(3000);
+    env.wait_cycles(1500);
+    env.stream.flush();
+    env.reset_dut(3);
+    env.apb.start_now = 1;
+    env.apb.read(LTM_REG_STATUS, v);
+    if (v != 0) ant_ltm_log::error($sformatf("STATUS %08h after reset", v));
+    env.apb.read(LTM_REG_IRQ_STATUS, v);
+    if (v != 0) ant_ltm_log::error($sformatf("IRQ_STATUS %08h after reset", v));
+    env.configure(setup);
+    send_frames(2);
+    env.drain();
+    if (env.model.frames[env.model.frames.size()-1].active == null)
+      ant_ltm_log::error("the last frame after the reset had no valid grid");
   endtask
 endclass
