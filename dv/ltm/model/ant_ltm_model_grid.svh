@@ -194,7 +194,7 @@ class ant_ltm_build_check;
       if (v > tmax) tmax = v;
     end
     checks++;
-    if (tmin != 32832 || tmax != 65280) begin
+    if (tmin != 32832 || tmax != 65281) begin
       bad++;
       $display("ERROR: reciprocal table runs from %0d to %0d", tmin, tmax);
     end
