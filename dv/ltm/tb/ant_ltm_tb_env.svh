@@ -62,6 +62,9 @@ class ant_ltm_env;
   longint beats_checked;
   longint beats_lost_in_reset;
   int first_live_frame;  // first frame opened since the last reset
+  bit check_rising;  // every output line must be non-decreasing from left to right
+  int rising_prev;
+  longint rising_pixels;
 
   // Reset and watchdogs
   int since_release;
@@ -195,6 +198,7 @@ class ant_ltm_env;
       return;
     end
     e = model.out_q.pop_front();
+    if (check_rising) rising(out_vif.tdata, e.index == 0);
     if (out_vif.tdata !== e.data || out_vif.tuser !== e.user || out_vif.tlast !== e.last)
       ant_ltm_log::error($sformatf("output %012h user %03h last %0d, model %s", out_vif.tdata,
                                    out_vif.tuser, out_vif.tlast, e.show()));
@@ -202,6 +206,18 @@ class ant_ltm_env;
     if (!received.exists(e.frame)) received[e.frame] = 0;
     received[e.frame]++;
     if (e.last && e.line == model.frames[e.frame].cfg.height - 1) frames_checked++;
+  endfunction
+
+  // Ramp property on the block's own output, apart from the model
+  function void rising(bit [47:0] data, bit first);
+    if (first) rising_prev = 0;
+    for (int n = 0; n < LTM_LANES; n++) begin
+      int p = int'(data[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W]);
+      if (p < rising_prev)
+        ant_ltm_log::error($sformatf("output falls from %0d to %0d along a ramp line", rising_prev, p));
+      rising_prev = p;
+      rising_pixels++;
+    end
   endfunction
 
   function void on_reset();

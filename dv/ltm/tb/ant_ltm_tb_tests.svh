@@ -408,3 +408,23 @@ class test_ltm_apb_regs extends ant_ltm_test;
     env.check_registers();
   endtask
 endclass
+
+// GLOBAL RAMP
+// Flat quads rising over 20 stops in global mode give a non-decreasing output on every line.
+class test_ltm_global_ramp extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    scene = new(LTM_SCENE_RAMP, 32'(env.seed));
+    setup.local_mode = 0;
+    setup.width = 1024;
+    env.check_rising = 1;
+    env.configure(setup);
+    send_frames(2);
+    env.drain();
+    if (env.rising_pixels == 0) ant_ltm_log::error("no ramp pixel checked");
+    ant_ltm_log::info($sformatf("%0d ramp pixels non-decreasing", env.rising_pixels));
+  endtask
+endclass
