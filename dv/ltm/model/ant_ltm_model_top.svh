@@ -152,6 +152,15 @@ class ant_ltm_model;
     end
   endfunction
 
+  // A frame start offered and not taken. The cut is decided at the first such offer, so the
+  // frame closes even if the sender withdraws the beat.
+  function void in_offer_start();
+    if (state != OPEN) return;
+    csr.raise(LTM_EV_CUT_FRAME);
+    cur.cut = 1;
+    close_early();
+  endfunction
+
   // One cycle with the block ready and no beat offered
   function void in_idle();
     if (state != OPEN || cfg().fto == 0) return;

@@ -159,6 +159,7 @@ class ant_ltm_env;
     if ($isunknown(in_vif.tready)) ant_ltm_log::error("s_axis_tready unknown");
     else if (in_vif.tready && in_vif.tvalid) model.in_beat(in_vif.tdata, in_vif.tuser, in_vif.tlast);
     else if (in_vif.tready && !in_vif.tvalid) model.in_idle();
+    else if (!in_vif.tready && in_vif.tvalid && in_vif.tuser[0]) model.in_offer_start();
 
     if (apb_access && apb_vif.pwrite === 1'b1) apb_check();
 

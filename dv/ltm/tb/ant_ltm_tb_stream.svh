@@ -4,6 +4,7 @@ typedef struct {
   bit [7:0] user;
   bit last;
   int gap;  // cycles with tvalid low before the beat is offered
+  int hold;  // cycles the beat is offered before it is withdrawn, 0 to offer it until taken
 } ant_ltm_item_t;
 
 // FRAME AS SENT
@@ -19,6 +20,7 @@ class ant_ltm_frame_spec;
   int gaps[int];  // line * 4096 + beat -> idle cycles before that beat
   int cut_line = -1;  // the frame stops inside this line ...
   int cut_beats = 0;  // ... after this many beats of it
+  int cut_hold = 0;  // a frame start is offered this long after the cut and withdrawn
   int extra_beats = 0;  // beats without frame start after line H-1
   bit extra_last = 1;  // TLAST on the last extra beat
   int outside_before = 0;  // beats without frame start before the frame
@@ -63,6 +65,7 @@ class ant_ltm_stream;
     it.data = data;
     it.user = user;
     it.last = last;
+    it.hold = 0;
     it.gap = gap + pending_gap;
     pending_gap = 0;
     items.push_back(it);
@@ -107,7 +110,11 @@ class ant_ltm_stream;
       end
       if (y == f.cut_line) break;
     end
-    if (f.cut_line < 0)
+    if (f.cut_line >= 0 && f.cut_hold > 0) begin
+      push(beat_data(f, 0, 0), {carry(f.scene_frame, 0), 1'b1}, 0, 0);
+      items[items.size()-1].hold = f.cut_hold;
+    end
+    if (f.cut_line < 0 || f.cut_hold > 0)
       for (int i = 0; i < f.extra_beats; i++)
     push(beat_data(f, 0, i % beats), {carry(f.scene_frame, f.height), 1'b0},
          f.extra_last && i == f.extra_beats - 1, 0);
@@ -120,8 +127,11 @@ class ant_ltm_stream;
     pending_gap += cycles;
   endfunction
 
+  longint withdrawn;
+
   task run();
     ant_ltm_item_t it;
+    int offered;
     vif.tvalid <= 1'b0;
     vif.tdata <= '0;
     vif.tuser <= '0;
@@ -145,16 +155,22 @@ class ant_ltm_stream;
       vif.tdata <= it.data;
       vif.tuser <= it.user;
       vif.tlast <= it.last;
+      offered = 0;
       forever begin
         @(posedge vif.clk);
+        offered++;
         if (count_stalls) begin
           offered_cycles++;
           if (vif.tready !== 1'b1) stalled_cycles++;
         end
         if (flush_req) break;
         if (sys.rst_n === 1'b1 && vif.tready === 1'b1) break;
+        if (it.hold > 0 && offered >= it.hold) begin
+          withdrawn++;
+          break;
+        end
       end
-      if (!flush_req) beats_sent++;
+      if (!flush_req && !(it.hold > 0 && offered >= it.hold)) beats_sent++;
       vif.tvalid <= 1'b0;
     end
   endtask

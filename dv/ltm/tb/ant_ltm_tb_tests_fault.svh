@@ -84,7 +84,7 @@ class test_ltm_fault_cut extends ant_ltm_fault_test;
   function new(ant_ltm_env e);
     super.new(e);
     clean_after = 3;
-    drops = 2;
+    drops = 3;
   endfunction
 
   virtual function void fault(ant_ltm_frame_spec f);
@@ -105,15 +105,33 @@ class test_ltm_fault_cut extends ant_ltm_fault_test;
     f.cut_beats = 0;
     env.stream.add_frame(f);
     send_frames(2, 30);
+
+    // A frame start offered for a few cycles and withdrawn still closes the frame, and the
+    // beats after it are extra.
+    f = next_frame();
+    f.cut_line = 40;
+    f.cut_beats = 5;
+    f.cut_hold = 3;
+    f.extra_beats = 4;
+    f.frame_gap = 30;
+    env.stream.add_frame(f);
+    send_frames(2, 30);
     env.drain();
     check();
   endtask
 
   virtual function void check();
     super.check();
-    if (env.model.frames.size() == 8 && env.model.frames[6].active != env.model.frames[4].built)
+    if (env.model.frames.size() == 11 && env.model.frames[6].active != env.model.frames[4].built)
       ant_ltm_log::error("frame 6 does not keep the grid of frame 4");
-    expect_count(LTM_EV_CUT_FRAME, 2);
+    if (env.model.frames.size() == 11 && env.model.frames[9].active != env.model.frames[7].built)
+      ant_ltm_log::error("frame 9 does not keep the grid of frame 7");
+    if (env.model.frames.size() != 11)
+      ant_ltm_log::error($sformatf("%0d frames opened, the test sends 11", env.model.frames.size()));
+    if (env.stream.withdrawn != 1)
+      ant_ltm_log::error($sformatf("%0d beats withdrawn, the test withdraws one", env.stream.withdrawn));
+    expect_count(LTM_EV_CUT_FRAME, 3);
+    expect_count(LTM_EV_EXTRA_BEAT, 4);
   endfunction
 endclass
 
