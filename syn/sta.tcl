@@ -48,8 +48,13 @@ proc report_size { name cells } {
     [llength $macro_cells] [macro_bits $macro_cells]]
 }
 
+# The units of the top, Anteater-ISP's unless the caller names others.
+set sta_units {ing dpc mrg me tnr ref csr}
+if { [info exists ::env(STA_UNITS)] } {
+  set sta_units $::env(STA_UNITS)
+}
 set units_found 0
-foreach unit {ing dpc mrg me tnr ref csr} {
+foreach unit $sta_units {
   if { [get_cells -quiet u_$unit] != "" } {
     report_size $unit [get_cells u_$unit/*]
     incr units_found
@@ -95,7 +100,7 @@ proc report_unit { name endpoints } {
 }
 
 # A unit synthesized as its own top is reported whole.
-foreach unit {ing dpc mrg me tnr ref csr} {
+foreach unit $sta_units {
   if { [get_cells -quiet u_$unit] != "" } {
     report_unit $unit [get_cells u_$unit/*]
   }
