@@ -5,6 +5,8 @@ rtl/common/ant_ram_sp.v
 rtl/common/ant_ram_sp_tile.v
 rtl/ltm/ant_ltm_in.v
 rtl/ltm/ant_ltm_guide.v
+rtl/ltm/ant_ltm_guide_luma.v
+rtl/ltm/ant_ltm_guide_log2.v
 rtl/ltm/ant_ltm_splat.v
 rtl/ltm/ant_ltm_grid.v
 rtl/ltm/ant_ltm_slice.v

@@ -97,3 +97,8 @@ localparam integer LTM_EV_OUTSIDE_BEAT = 6;  // beat with no frame open
 localparam integer LTM_EV_GRID_DROP = 7;  // faulted frame's grid discarded
 localparam integer LTM_EV_N = 8;
 localparam integer LTM_CNT_REG_W = 16;
+
+// GUIDE AND SPLAT
+localparam integer LTM_GUIDE_LAT = 11;  // cycles from ltm_in_* to ltm_guide_*
+localparam integer LTM_SPLAT_WORD_W = LTM_BINS * LTM_ACC_W;  // one vertex of a row slot
+localparam integer LTM_SPLAT_RD_LAT = 1;  // cycles from ltm_grid_rd_en to ltm_splat_rd_data
