@@ -19,6 +19,7 @@ Commit and shadow banks
 -----------------------
 
 - Writing COMMAND with COMMIT set copies the working set into the committed set and sets STATUS.COMMIT_PENDING. Each frame open copies the committed set into the shadow bank of that frame's parity and clears COMMIT_PENDING. A later commit before that frame open replaces the earlier one.
+- A commit in the same cycle as a frame open acts after it. The frame takes the committed set from before the commit, and COMMIT_PENDING stays set for the next frame open.
 - After reset the working and committed sets hold the reset values.
 - A working set is a legal frame if W is a multiple of 16 from 256 to 3840, H is even from 64 to 2160, CTRL.S is 0, 1 or 2, and the grid has at most 64 x 40 spatial vertices, with floor((W - 1) / S) + 2 vertices across and floor((H - 1) / S) + 2 down.
 - Each unit uses the shadow bank of the frame its beats belong to, so a commit never changes a frame already open or still leaving.
