@@ -8,6 +8,8 @@ rtl/ltm/ant_ltm_guide.v
 rtl/ltm/ant_ltm_guide_luma.v
 rtl/ltm/ant_ltm_guide_log2.v
 rtl/ltm/ant_ltm_splat.v
+rtl/ltm/ant_ltm_splat_column.v
+rtl/ltm/ant_ltm_splat_rows.v
 rtl/ltm/ant_ltm_grid.v
 rtl/ltm/ant_ltm_slice.v
 rtl/ltm/ant_ltm_map.v
