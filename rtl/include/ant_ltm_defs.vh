@@ -102,3 +102,4 @@ localparam integer LTM_CNT_REG_W = 16;
 localparam integer LTM_GUIDE_LAT = 11;  // cycles from ltm_in_* to ltm_guide_*
 localparam integer LTM_SPLAT_WORD_W = LTM_BINS * LTM_ACC_W;  // one vertex of a row slot
 localparam integer LTM_SPLAT_RD_LAT = 1;  // cycles from ltm_grid_rd_en to ltm_splat_rd_data
+localparam integer LTM_SPLAT_RD_ROWS = 3;  // row slots per grid read, rows j-1, j and j+1

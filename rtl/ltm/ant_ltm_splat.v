@@ -8,16 +8,16 @@ module ant_ltm_splat (
     ltm_guide_sb,
     ltm_guide_l,
     ltm_splat_row_done,
-    ltm_splat_row_index,
-    ltm_splat_row_slot,
-    ltm_splat_row_par,
-    ltm_splat_row_empty,
+    ltm_splat_row,
+    ltm_splat_slot,
+    ltm_splat_par,
     ltm_splat_frame_done,
     ltm_grid_rd_en,
     ltm_grid_rd_col,
+    ltm_grid_rd_slots,
     ltm_splat_rd_data,
     ltm_grid_slot_free,
-    ltm_grid_slot_free_id
+    ltm_grid_free_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,19 +28,20 @@ module ant_ltm_splat (
 
   // Row slots and the grid's side of them:
   // - ltm_splat_row_done is high for one cycle per vertex row, rows 0 to ny - 1 of each frame in
-  //   order, once the row's last column is written. ltm_splat_row_index, _slot, _par and _empty
-  //   are valid with it. ltm_splat_frame_done is high together with the row_done of row ny - 1.
-  // - A row with _empty set collected no quad and holds no slot. The grid takes it as all zero and
-  //   neither reads nor frees _slot.
-  // - Every other row holds its slot from its first quad until ltm_grid_slot_free names it. The
-  //   grid reads a held slot through its own lane of the read port: ltm_grid_rd_en[s] with
-  //   ltm_grid_rd_col[s] in cycle t gives word (s, col) on ltm_splat_rd_data[s] in cycle t + 1,
-  //   zero for a column that collected no quad. Lanes are independent, so three rows can be read
-  //   in one cycle. The grid reads only rows it was handed, between row_done and the free.
-  // - A non-empty row takes the lowest free slot at its first quad, so the grid must have freed
-  //   row j - 1 by the time row j + 3 starts. A row that finds no slot free is reported empty.
+  //   order, once the row's last column is written. ltm_splat_row, _slot and _par are valid with
+  //   it, and ltm_splat_frame_done is high together with the row_done of row ny - 1.
+  // - Every row holds a slot from its first quad until ltm_grid_slot_free names it. Row ny - 1
+  //   may have collected no quad; it then takes a cleared slot when the frame's last quad row
+  //   ends and is reported one cycle after row ny - 2.
+  // - ltm_grid_rd_en with ltm_grid_rd_col and three slot fields in cycle t gives the three words
+  //   on ltm_splat_rd_data in cycle t + LTM_SPLAT_RD_LAT (1), field order kept. A word reads zero
+  //   where its row collected no quad in that column, and where the field names a slot that holds
+  //   no reported row, so a don't-care field is harmless.
+  // - A row takes the lowest free slot at its first quad, so the grid must have freed row j - 1
+  //   by the time row j + 3 starts, and every row of frame n before frame n + 1 starts.
   localparam integer Slots = LTM_SPLAT_SLOTS;
-  localparam integer TagW = 4 + LTM_GY_W + 1 + LTM_SLOT_W;  // see TAG FIELDS
+  localparam integer ReadRows = LTM_SPLAT_RD_ROWS;
+  localparam integer TagW = 4 + LTM_GY_W + 1 + 2 * LTM_SLOT_W;  // see TAG FIELDS
   localparam integer OffW = LTM_LOG_W + 2;  // signed L - Lfloor + Bw/2
   localparam integer PosW = LTM_X_W + 1;
   localparam [LTM_Y_W-1:0] LineStep = 2;  // line pair
@@ -56,6 +57,7 @@ module ant_ltm_splat (
   localparam integer TagRowLsb = 4;
   localparam integer TagPar = TagRowLsb + LTM_GY_W;
   localparam integer TagSlotLsb = TagPar + 1;
+  localparam integer TagEmptySlotLsb = TagSlotLsb + LTM_SLOT_W;  // slot of an empty row ny - 1
 
   input wire clk;
   input wire rst_n;
@@ -74,18 +76,18 @@ module ant_ltm_splat (
 
   // ROWS TO THE GRID
   output wire ltm_splat_row_done;
-  output wire [LTM_GY_W-1:0] ltm_splat_row_index;
-  output wire [LTM_SLOT_W-1:0] ltm_splat_row_slot;
-  output wire ltm_splat_row_par;
-  output wire ltm_splat_row_empty;
+  output wire [LTM_GY_W-1:0] ltm_splat_row;
+  output wire [LTM_SLOT_W-1:0] ltm_splat_slot;
+  output wire ltm_splat_par;
   output wire ltm_splat_frame_done;
 
   // GRID READ PORT AND SLOT RELEASE
-  input wire [Slots-1:0] ltm_grid_rd_en;
-  input wire [Slots*LTM_GX_W-1:0] ltm_grid_rd_col;
-  output wire [Slots*LTM_SPLAT_WORD_W-1:0] ltm_splat_rd_data;
+  input wire ltm_grid_rd_en;
+  input wire [LTM_GX_W-1:0] ltm_grid_rd_col;
+  input wire [ReadRows*LTM_SLOT_W-1:0] ltm_grid_rd_slots;
+  output wire [ReadRows*LTM_SPLAT_WORD_W-1:0] ltm_splat_rd_data;
   input wire ltm_grid_slot_free;
-  input wire [LTM_SLOT_W-1:0] ltm_grid_slot_free_id;
+  input wire [LTM_SLOT_W-1:0] ltm_grid_free_slot;
 
   // FRAME PARAMETERS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -201,7 +203,9 @@ module ant_ltm_splat (
   end
 
   // SLOT ALLOCATION
+  // The empty row ny - 1 takes its slot with the frame's last beat, which never starts a row.
   reg [Slots-1:0] busy_q;
+  reg [Slots-1:0] ready_q;
   reg row_open_q;
   reg [LTM_SLOT_W-1:0] row_slot_q;
   reg row_keep_q;
@@ -209,10 +213,12 @@ module ant_ltm_splat (
   reg free_any;
   wire row_start;
   wire row_end;
+  wire empty_take;
   wire [LTM_SLOT_W-1:0] beat_slot;
   wire beat_keep;
   wire [Slots-1:0] release_mask;
   wire [Slots-1:0] take_mask;
+  wire [Slots-1:0] report_mask;
   integer slot_index;
 
   always @(*) begin
@@ -228,21 +234,24 @@ module ant_ltm_splat (
 
   assign row_start = use_s1 && !row_open_q;
   assign row_end = use_s1 && eol_s1 && row_last_s1;
+  assign empty_take = row_end && frame_last_s1 && (row_s1 == rows_last_s1);
   assign beat_slot = row_open_q ? row_slot_q : free_slot;
   assign beat_keep = row_open_q ? row_keep_q : free_any;
-  assign release_mask = ltm_grid_slot_free ? ({{(Slots - 1) {1'b0}}, 1'b1} << ltm_grid_slot_free_id) :
+  assign release_mask = ltm_grid_slot_free ? ({{(Slots - 1) {1'b0}}, 1'b1} << ltm_grid_free_slot) :
       {Slots{1'b0}};
-  assign take_mask = (row_start && free_any) ? ({{(Slots - 1) {1'b0}}, 1'b1} << free_slot) :
-      {Slots{1'b0}};
+  assign take_mask = ((row_start || empty_take) && free_any) ?
+      ({{(Slots - 1) {1'b0}}, 1'b1} << free_slot) : {Slots{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= {Slots{1'b0}};
+      ready_q <= {Slots{1'b0}};
       row_open_q <= 1'b0;
       row_slot_q <= {LTM_SLOT_W{1'b0}};
       row_keep_q <= 1'b0;
     end else begin
-      busy_q <= (busy_q & ~release_mask) | take_mask;
+      busy_q  <= (busy_q & ~release_mask) | take_mask;
+      ready_q <= (ready_q & ~release_mask) | report_mask;
       if (row_start) begin
         row_slot_q <= free_slot;
         row_keep_q <= free_any;
@@ -269,6 +278,7 @@ module ant_ltm_splat (
   assign tag_s1[TagRowLsb+:LTM_GY_W] = row_s1;
   assign tag_s1[TagPar] = par_s1;
   assign tag_s1[TagSlotLsb+:LTM_SLOT_W] = beat_slot;
+  assign tag_s1[TagEmptySlotLsb+:LTM_SLOT_W] = free_slot;
   assign tag_s1[TagW+:LTM_GX_W] = col_s1;
 
   ant_ltm_splat_column u_column (
@@ -298,7 +308,7 @@ module ant_ltm_splat (
   ) u_rows (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rows_clear       (row_start && free_any),
+      .rows_clear       (|take_mask),
       .rows_clear_slot  (free_slot),
       .rows_flush       (col_flush),
       .rows_flush_keep  (tag_s3[TagKeep]),
@@ -308,8 +318,10 @@ module ant_ltm_splat (
       .rows_flush_tag   (tag_s3[TagW-1:0]),
       .rows_done        (rows_done),
       .rows_done_tag    (rows_done_tag),
+      .rows_ready       (ready_q),
       .ltm_grid_rd_en   (ltm_grid_rd_en),
       .ltm_grid_rd_col  (ltm_grid_rd_col),
+      .ltm_grid_rd_slots(ltm_grid_rd_slots),
       .ltm_splat_rd_data(ltm_splat_rd_data)
   );
 
@@ -320,12 +332,17 @@ module ant_ltm_splat (
   reg [LTM_GY_W-1:0] row_index_q;
   reg [LTM_SLOT_W-1:0] row_slot_out_q;
   reg row_par_q;
-  reg row_empty_q;
   reg frame_done_q;
   reg empty_owed_q;
+  reg [LTM_SLOT_W-1:0] empty_slot_q;
   wire done_row_last;
+  wire report_now;
+  wire [LTM_SLOT_W-1:0] report_slot;
 
   assign done_row_last = rows_done && rows_done_tag[TagRowLast];
+  assign report_now = empty_owed_q || (done_row_last && rows_done_tag[TagKeep]);
+  assign report_slot = empty_owed_q ? empty_slot_q : rows_done_tag[TagSlotLsb+:LTM_SLOT_W];
+  assign report_mask = report_now ? ({{(Slots - 1) {1'b0}}, 1'b1} << report_slot) : {Slots{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,16 +350,16 @@ module ant_ltm_splat (
       row_index_q <= {LTM_GY_W{1'b0}};
       row_slot_out_q <= {LTM_SLOT_W{1'b0}};
       row_par_q <= 1'b0;
-      row_empty_q <= 1'b0;
       frame_done_q <= 1'b0;
       empty_owed_q <= 1'b0;
+      empty_slot_q <= {LTM_SLOT_W{1'b0}};
     end else begin
       empty_owed_q <= done_row_last && rows_done_tag[TagFrameLast] && rows_done_tag[TagEmptyAfter];
+      empty_slot_q <= rows_done_tag[TagEmptySlotLsb+:LTM_SLOT_W];
       if (empty_owed_q) begin
         row_done_q <= 1'b1;
         row_index_q <= row_index_q + 1'b1;
-        row_slot_out_q <= {LTM_SLOT_W{1'b0}};
-        row_empty_q <= 1'b1;
+        row_slot_out_q <= empty_slot_q;
         frame_done_q <= 1'b1;
       end else begin
         row_done_q <= done_row_last;
@@ -350,7 +367,6 @@ module ant_ltm_splat (
           row_index_q <= rows_done_tag[TagRowLsb+:LTM_GY_W];
           row_slot_out_q <= rows_done_tag[TagSlotLsb+:LTM_SLOT_W];
           row_par_q <= rows_done_tag[TagPar];
-          row_empty_q <= !rows_done_tag[TagKeep];
         end
         frame_done_q <= done_row_last && rows_done_tag[TagFrameLast] &&
             !rows_done_tag[TagEmptyAfter];
@@ -359,10 +375,9 @@ module ant_ltm_splat (
   end
 
   assign ltm_splat_row_done = row_done_q;
-  assign ltm_splat_row_index = row_index_q;
-  assign ltm_splat_row_slot = row_slot_out_q;
-  assign ltm_splat_row_par = row_par_q;
-  assign ltm_splat_row_empty = row_empty_q;
+  assign ltm_splat_row = row_index_q;
+  assign ltm_splat_slot = row_slot_out_q;
+  assign ltm_splat_par = row_par_q;
   assign ltm_splat_frame_done = frame_done_q;
 
 endmodule

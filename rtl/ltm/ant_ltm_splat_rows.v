@@ -12,8 +12,10 @@ module ant_ltm_splat_rows (
     rows_flush_tag,
     rows_done,
     rows_done_tag,
+    rows_ready,
     ltm_grid_rd_en,
     ltm_grid_rd_col,
+    ltm_grid_rd_slots,
     ltm_splat_rd_data
 );
 
@@ -25,6 +27,7 @@ module ant_ltm_splat_rows (
 
   localparam integer Slots = LTM_SPLAT_SLOTS;
   localparam integer Cols = LTM_GRID_X_MAX;
+  localparam integer ReadRows = LTM_SPLAT_RD_ROWS;
 
   input wire clk;
   input wire rst_n;
@@ -44,9 +47,11 @@ module ant_ltm_splat_rows (
   output wire [TAG_W-1:0] rows_done_tag;
 
   // GRID READ PORT
-  input wire [Slots-1:0] ltm_grid_rd_en;
-  input wire [Slots*LTM_GX_W-1:0] ltm_grid_rd_col;
-  output wire [Slots*LTM_SPLAT_WORD_W-1:0] ltm_splat_rd_data;
+  input wire [Slots-1:0] rows_ready;
+  input wire ltm_grid_rd_en;
+  input wire [LTM_GX_W-1:0] ltm_grid_rd_col;
+  input wire [ReadRows*LTM_SLOT_W-1:0] ltm_grid_rd_slots;
+  output wire [ReadRows*LTM_SPLAT_WORD_W-1:0] ltm_splat_rd_data;
 
   // WRITTEN BITS
   // A word whose bit is clear holds nothing of the current row. Its first flush writes instead of
@@ -116,25 +121,40 @@ module ant_ltm_splat_rows (
   end
 
   // SLOT RAMS
+  // A grid read of a slot that holds no reported row is not sent to the RAM and returns zero,
+  // which covers the rows outside the grid and keeps the flush ports free.
   wire [LTM_SPLAT_WORD_W-1:0] ram_rdata[0:Slots-1];
-  reg [Slots-1:0] grid_written_q;
+  wire [Slots-1:0] grid_read;
+  reg [ReadRows-1:0] lane_valid_q;
+  reg [LTM_SLOT_W-1:0] lane_slot_q[0:ReadRows-1];
   wire [LTM_SPLAT_WORD_W-1:0] f2_old;
   genvar slot;
+  genvar lane;
 
   generate
     for (slot = 0; slot < Slots; slot = slot + 1) begin : g_slot
       wire flush_read;
       wire flush_write;
-      wire [LTM_GX_W-1:0] grid_col;
       wire ram_en;
       wire [LTM_GX_W-1:0] ram_addr;
+      reg grid_hit;
+      integer lane_index;
 
-      assign grid_col = ltm_grid_rd_col[slot*LTM_GX_W+:LTM_GX_W];
+      always @(*) begin
+        grid_hit = 1'b0;
+        for (lane_index = 0; lane_index < ReadRows; lane_index = lane_index + 1) begin
+          if (ltm_grid_rd_slots[lane_index*LTM_SLOT_W+:LTM_SLOT_W] == slot) begin
+            grid_hit = 1'b1;
+          end
+        end
+      end
+
+      assign grid_read[slot] = ltm_grid_rd_en && rows_ready[slot] && grid_hit;
       assign flush_read = rows_flush && rows_flush_keep && !flush_first &&
           (rows_flush_slot == slot);
       assign flush_write = f3_valid_q && f3_keep_q && (f3_slot_q == slot);
-      assign ram_en = flush_read || flush_write || ltm_grid_rd_en[slot];
-      assign ram_addr = flush_write ? f3_col_q : (flush_read ? rows_flush_col : grid_col);
+      assign ram_en = flush_read || flush_write || grid_read[slot];
+      assign ram_addr = flush_write ? f3_col_q : (flush_read ? rows_flush_col : ltm_grid_rd_col);
 
       ant_ram_sp #(
           .DEPTH (Cols),
@@ -148,13 +168,28 @@ module ant_ltm_splat_rows (
           .ram_wdata(f3_data_q),
           .ram_rdata(ram_rdata[slot])
       );
+    end
 
-      always @(posedge clk) begin
-        grid_written_q[slot] <= written_q[slot][grid_col];
+    for (lane = 0; lane < ReadRows; lane = lane + 1) begin : g_lane
+      wire [LTM_SLOT_W-1:0] lane_slot;
+
+      assign lane_slot = ltm_grid_rd_slots[lane*LTM_SLOT_W+:LTM_SLOT_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_valid_q[lane] <= 1'b0;
+        end else begin
+          lane_valid_q[lane] <= ltm_grid_rd_en && rows_ready[lane_slot] &&
+              written_q[lane_slot][ltm_grid_rd_col];
+        end
       end
 
-      assign ltm_splat_rd_data[slot*LTM_SPLAT_WORD_W+:LTM_SPLAT_WORD_W] =
-          grid_written_q[slot] ? ram_rdata[slot] : {LTM_SPLAT_WORD_W{1'b0}};
+      always @(posedge clk) begin
+        lane_slot_q[lane] <= lane_slot;
+      end
+
+      assign ltm_splat_rd_data[lane*LTM_SPLAT_WORD_W+:LTM_SPLAT_WORD_W] =
+          lane_valid_q[lane] ? ram_rdata[lane_slot_q[lane]] : {LTM_SPLAT_WORD_W{1'b0}};
     end
   endgenerate
 

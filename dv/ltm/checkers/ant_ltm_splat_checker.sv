@@ -5,16 +5,16 @@ module ant_ltm_splat_checker (
     ltm_csr_cfg_bank0,
     ltm_csr_cfg_bank1,
     ltm_splat_row_done,
-    ltm_splat_row_index,
-    ltm_splat_row_slot,
-    ltm_splat_row_par,
-    ltm_splat_row_empty,
+    ltm_splat_row,
+    ltm_splat_slot,
+    ltm_splat_par,
     ltm_splat_frame_done,
-    ltm_grid_rd_en,
     ltm_grid_slot_free,
-    ltm_grid_slot_free_id,
+    ltm_grid_free_slot,
     busy,
+    ready,
     row_start,
+    empty_take,
     free_any,
     take_mask,
     flush,
@@ -39,16 +39,16 @@ module ant_ltm_splat_checker (
   input logic [LTM_CFG_W-1:0] ltm_csr_cfg_bank0;
   input logic [LTM_CFG_W-1:0] ltm_csr_cfg_bank1;
   input logic ltm_splat_row_done;
-  input logic [LTM_GY_W-1:0] ltm_splat_row_index;
-  input logic [LTM_SLOT_W-1:0] ltm_splat_row_slot;
-  input logic ltm_splat_row_par;
-  input logic ltm_splat_row_empty;
+  input logic [LTM_GY_W-1:0] ltm_splat_row;
+  input logic [LTM_SLOT_W-1:0] ltm_splat_slot;
+  input logic ltm_splat_par;
   input logic ltm_splat_frame_done;
-  input logic [Slots-1:0] ltm_grid_rd_en;
   input logic ltm_grid_slot_free;
-  input logic [LTM_SLOT_W-1:0] ltm_grid_slot_free_id;
+  input logic [LTM_SLOT_W-1:0] ltm_grid_free_slot;
   input logic [Slots-1:0] busy;
+  input logic [Slots-1:0] ready;
   input logic row_start;
+  input logic empty_take;
   input logic free_any;
   input logic [Slots-1:0] take_mask;
   input logic flush;
@@ -68,7 +68,7 @@ module ant_ltm_splat_checker (
   logic [LTM_Y_W-1:0] row_height;
   logic [LTM_GY_W:0] rows_expected;
 
-  assign row_cfg = ltm_splat_row_par ? ltm_csr_cfg_bank1 : ltm_csr_cfg_bank0;
+  assign row_cfg = ltm_splat_par ? ltm_csr_cfg_bank1 : ltm_csr_cfg_bank0;
   assign row_s_sel = row_cfg[LTM_CFG_S_LSB+:LTM_S_SEL_W];
   assign row_height = row_cfg[LTM_CFG_H_LSB+:LTM_Y_W];
   assign rows_expected = LTM_GY_W'((row_height - 1'b1) >> (row_s_sel + 3'd5)) + 2'd2;
@@ -79,7 +79,7 @@ module ant_ltm_splat_checker (
     if (!rst_n) begin
       next_row_q <= '0;
     end else if (ltm_splat_row_done) begin
-      next_row_q <= ltm_splat_frame_done ? '0 : ltm_splat_row_index + 1'b1;
+      next_row_q <= ltm_splat_frame_done ? '0 : ltm_splat_row + 1'b1;
     end
   end
 
@@ -106,12 +106,12 @@ module ant_ltm_splat_checker (
   // ROW ORDER
   a_row_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ltm_splat_row_done |-> ltm_splat_row_index == next_row_q);
+      ltm_splat_row_done |-> ltm_splat_row == next_row_q);
 
   a_frame_done_on_last_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       ltm_splat_row_done |-> ltm_splat_frame_done ==
-      ({1'b0, ltm_splat_row_index} == rows_expected - 1'b1));
+      ({1'b0, ltm_splat_row} == rows_expected - 1'b1));
 
   a_frame_done_with_row :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,18 +119,21 @@ module ant_ltm_splat_checker (
 
   a_reported_slot_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ltm_splat_row_done && !ltm_splat_row_empty |-> busy[ltm_splat_row_slot]);
+      ltm_splat_row_done |-> busy[ltm_splat_slot] && ready[ltm_splat_slot]);
 
   // SLOT OWNERSHIP
   a_slot_available :
-  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> free_any);
+  assert property (@(posedge clk) disable iff (!rst_n) row_start || empty_take |-> free_any);
+
+  a_one_take_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(row_start && empty_take));
 
   a_take_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) (take_mask & busy) == '0);
 
   a_release_held_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ltm_grid_slot_free |-> busy[ltm_grid_slot_free_id]);
+      ltm_grid_slot_free |-> busy[ltm_grid_free_slot] && ready[ltm_grid_free_slot]);
 
   a_flush_into_held_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,10 +155,14 @@ module ant_ltm_splat_checker (
       flush && flush_keep && !flush_first |->
       !(write_valid && write_keep && write_slot == flush_slot));
 
-  a_grid_reads_other_slots :
+  // Grid reads reach only the RAMs of reported rows, which take no more flushes.
+  a_flush_into_open_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(flush && flush_keep && !flush_first && ltm_grid_rd_en[flush_slot]) &&
-      !(write_valid && write_keep && ltm_grid_rd_en[write_slot]));
+      flush && flush_keep |-> !ready[flush_slot]);
+
+  a_write_into_open_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_keep |-> !ready[write_slot]);
 
   // verilog_format: on
 
@@ -167,16 +174,16 @@ bind ant_ltm_splat ant_ltm_splat_checker u_splat_checker (
     .ltm_csr_cfg_bank0(ltm_csr_cfg_bank0),
     .ltm_csr_cfg_bank1(ltm_csr_cfg_bank1),
     .ltm_splat_row_done(ltm_splat_row_done),
-    .ltm_splat_row_index(ltm_splat_row_index),
-    .ltm_splat_row_slot(ltm_splat_row_slot),
-    .ltm_splat_row_par(ltm_splat_row_par),
-    .ltm_splat_row_empty(ltm_splat_row_empty),
+    .ltm_splat_row(ltm_splat_row),
+    .ltm_splat_slot(ltm_splat_slot),
+    .ltm_splat_par(ltm_splat_par),
     .ltm_splat_frame_done(ltm_splat_frame_done),
-    .ltm_grid_rd_en(ltm_grid_rd_en),
     .ltm_grid_slot_free(ltm_grid_slot_free),
-    .ltm_grid_slot_free_id(ltm_grid_slot_free_id),
+    .ltm_grid_free_slot(ltm_grid_free_slot),
     .busy(busy_q),
+    .ready(ready_q),
     .row_start(row_start),
+    .empty_take(empty_take),
     .free_any(free_any),
     .take_mask(take_mask),
     .flush(col_flush),
