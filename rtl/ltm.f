@@ -14,4 +14,6 @@ rtl/ltm/ant_ltm_grid.v
 rtl/ltm/ant_ltm_slice.v
 rtl/ltm/ant_ltm_map.v
 rtl/ltm/ant_ltm_csr.v
+rtl/ltm/ant_ltm_csr_curve.v
+rtl/ltm/ant_ltm_csr_events.v
 rtl/ltm/ant_ltm_top.v
