@@ -10,8 +10,6 @@ module ant_ltm_guide (
     ltm_in_pix_bot,
     ltm_guide_valid,
     ltm_guide_sb,
-    ltm_guide_pix_top,
-    ltm_guide_pix_bot,
     ltm_guide_l,
     ltm_guide_lp
 );
@@ -23,7 +21,8 @@ module ant_ltm_guide (
   /* verilator lint_on UNUSEDPARAM */
 
   // Every output is the input of LTM_GUIDE_LAT cycles earlier. The luma takes stages 1 to 6 and
-  // the log2 stages 7 to 11; the pixel log2 starts from the delayed beat at stage 6.
+  // the log2 stages 7 to 11; the pixel log2 starts from the delayed beat at stage 6. Later units
+  // work on the log2 values alone, so the pixels go no further.
   localparam integer Lat = LTM_GUIDE_LAT;
   localparam integer LumaDone = 6;
 
@@ -43,16 +42,14 @@ module ant_ltm_guide (
   // GUIDE STREAM
   output wire ltm_guide_valid;
   output wire [LTM_SB_W-1:0] ltm_guide_sb;
-  output wire [LTM_BEAT_W-1:0] ltm_guide_pix_top;
-  output wire [LTM_BEAT_W-1:0] ltm_guide_pix_bot;
   output wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_guide_l;
   output wire [LTM_LANES*LTM_LOG_W-1:0] ltm_guide_lp;
 
   // STREAM DELAY
   reg [Lat:1] valid_q;
   reg [LTM_SB_W-1:0] sb_q[1:Lat];
-  reg [LTM_BEAT_W-1:0] top_q[1:Lat];
-  reg [LTM_BEAT_W-1:0] bot_q[1:Lat];
+  reg [LTM_BEAT_W-1:0] top_q[1:LumaDone];
+  reg [LTM_BEAT_W-1:0] bot_q;
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -66,11 +63,12 @@ module ant_ltm_guide (
   always @(posedge clk) begin
     sb_q[1]  <= ltm_in_sb;
     top_q[1] <= ltm_in_pix_top;
-    bot_q[1] <= ltm_in_pix_bot;
+    bot_q    <= ltm_in_pix_bot;
     for (stage = 2; stage <= Lat; stage = stage + 1) begin
-      sb_q[stage]  <= sb_q[stage-1];
+      sb_q[stage] <= sb_q[stage-1];
+    end
+    for (stage = 2; stage <= LumaDone; stage = stage + 1) begin
       top_q[stage] <= top_q[stage-1];
-      bot_q[stage] <= bot_q[stage-1];
     end
   end
 
@@ -107,7 +105,7 @@ module ant_ltm_guide (
           .luma_cg (cg_s1),
           .luma_cb (cb_s1),
           .luma_top(top_q[1][quad*2*LTM_PIX_W+:2*LTM_PIX_W]),
-          .luma_bot(bot_q[1][quad*2*LTM_PIX_W+:2*LTM_PIX_W]),
+          .luma_bot(bot_q[quad*2*LTM_PIX_W+:2*LTM_PIX_W]),
           .luma_y  (quad_y)
       );
 
@@ -136,9 +134,7 @@ module ant_ltm_guide (
     end
   endgenerate
 
-  assign ltm_guide_valid   = valid_q[Lat];
-  assign ltm_guide_sb      = sb_q[Lat];
-  assign ltm_guide_pix_top = top_q[Lat];
-  assign ltm_guide_pix_bot = bot_q[Lat];
+  assign ltm_guide_valid = valid_q[Lat];
+  assign ltm_guide_sb    = sb_q[Lat];
 
 endmodule
