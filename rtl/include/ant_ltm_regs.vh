@@ -70,3 +70,12 @@ localparam integer LTM_CFG_W = 114;
 // CURVE TABLE BUNDLE
 // Both banks of 81 entries, entry i of bank b at bits (b * 81 + i) * 12.
 localparam integer LTM_CURVE_BUS_W = 2 * 81 * 12;
+
+// REGISTER FIELD POSITIONS
+// Fields not placed by the names above, as software sees them.
+localparam integer LTM_CTRL_CFA_W = 2;
+localparam integer LTM_FRAME_SIZE_W_LSB = 0;
+localparam integer LTM_FRAME_SIZE_H_LSB = 16;
+localparam integer LTM_LUMA_CR_LSB = 0;  // LUMA_RB
+localparam integer LTM_LUMA_CB_LSB = 16;  // LUMA_RB
+localparam integer LTM_LUMA_CG_LSB = 0;  // LUMA_G

@@ -36,12 +36,12 @@ module ant_ltm_csr (
     LTM_RST_RATE[LTM_RATE_W-1:0],
     LTM_RST_DETAIL[LTM_K_W-1:0],
     LTM_RST_LFLOOR[LTM_LOG_W-1:0],
-    LTM_RST_LUMA_RB[16+:LTM_COEF_W],
-    LTM_RST_LUMA_G[LTM_COEF_W-1:0],
-    LTM_RST_LUMA_RB[LTM_COEF_W-1:0],
+    LTM_RST_LUMA_RB[LTM_LUMA_CB_LSB+:LTM_COEF_W],
+    LTM_RST_LUMA_G[LTM_LUMA_CG_LSB+:LTM_COEF_W],
+    LTM_RST_LUMA_RB[LTM_LUMA_CR_LSB+:LTM_COEF_W],
     LTM_RST_FRAME_TIMEOUT[LTM_FTO_W-1:0],
-    LTM_RST_FRAME_SIZE[16+:LTM_Y_W],
-    LTM_RST_FRAME_SIZE[LTM_X_W-1:0],
+    LTM_RST_FRAME_SIZE[LTM_FRAME_SIZE_H_LSB+:LTM_Y_W],
+    LTM_RST_FRAME_SIZE[LTM_FRAME_SIZE_W_LSB+:LTM_X_W],
     LTM_RST_CTRL[LTM_CTRL_W-1:1]
   };
   localparam integer CtrlCfgW = LTM_CTRL_W - 1;  // CTRL bits 8:1 sit at bundle bits 7:0
@@ -199,18 +199,18 @@ module ant_ltm_csr (
         work_en_q <= pwdata[LTM_CTRL_EN];
       end
       if (sel_frame_size) begin
-        work_cfg_q[LTM_CFG_W_LSB+:LTM_X_W] <= pwdata[LTM_X_W-1:0];
-        work_cfg_q[LTM_CFG_H_LSB+:LTM_Y_W] <= pwdata[16+:LTM_Y_W];
+        work_cfg_q[LTM_CFG_W_LSB+:LTM_X_W] <= pwdata[LTM_FRAME_SIZE_W_LSB+:LTM_X_W];
+        work_cfg_q[LTM_CFG_H_LSB+:LTM_Y_W] <= pwdata[LTM_FRAME_SIZE_H_LSB+:LTM_Y_W];
       end
       if (sel_frame_timeout) begin
         work_cfg_q[LTM_CFG_FTO_LSB+:LTM_FTO_W] <= pwdata[LTM_FTO_W-1:0];
       end
       if (sel_luma_rb) begin
-        work_cfg_q[LTM_CFG_CR_LSB+:LTM_COEF_W] <= pwdata[LTM_COEF_W-1:0];
-        work_cfg_q[LTM_CFG_CB_LSB+:LTM_COEF_W] <= pwdata[16+:LTM_COEF_W];
+        work_cfg_q[LTM_CFG_CR_LSB+:LTM_COEF_W] <= pwdata[LTM_LUMA_CR_LSB+:LTM_COEF_W];
+        work_cfg_q[LTM_CFG_CB_LSB+:LTM_COEF_W] <= pwdata[LTM_LUMA_CB_LSB+:LTM_COEF_W];
       end
       if (sel_luma_g) begin
-        work_cfg_q[LTM_CFG_CG_LSB+:LTM_COEF_W] <= pwdata[LTM_COEF_W-1:0];
+        work_cfg_q[LTM_CFG_CG_LSB+:LTM_COEF_W] <= pwdata[LTM_LUMA_CG_LSB+:LTM_COEF_W];
       end
       if (sel_lfloor) begin
         work_cfg_q[LTM_CFG_LFLOOR_LSB+:LTM_LOG_W] <= pwdata[LTM_LOG_W-1:0];
@@ -324,18 +324,18 @@ module ant_ltm_csr (
       read_word[LTM_CTRL_W-1:0] = {work_cfg_q[0+:CtrlCfgW], work_en_q};
     end
     if (sel_frame_size) begin
-      read_word[LTM_X_W-1:0] = work_cfg_q[LTM_CFG_W_LSB+:LTM_X_W];
-      read_word[16+:LTM_Y_W] = work_cfg_q[LTM_CFG_H_LSB+:LTM_Y_W];
+      read_word[LTM_FRAME_SIZE_W_LSB+:LTM_X_W] = work_cfg_q[LTM_CFG_W_LSB+:LTM_X_W];
+      read_word[LTM_FRAME_SIZE_H_LSB+:LTM_Y_W] = work_cfg_q[LTM_CFG_H_LSB+:LTM_Y_W];
     end
     if (sel_frame_timeout) begin
       read_word[LTM_FTO_W-1:0] = work_cfg_q[LTM_CFG_FTO_LSB+:LTM_FTO_W];
     end
     if (sel_luma_rb) begin
-      read_word[LTM_COEF_W-1:0] = work_cfg_q[LTM_CFG_CR_LSB+:LTM_COEF_W];
-      read_word[16+:LTM_COEF_W] = work_cfg_q[LTM_CFG_CB_LSB+:LTM_COEF_W];
+      read_word[LTM_LUMA_CR_LSB+:LTM_COEF_W] = work_cfg_q[LTM_CFG_CR_LSB+:LTM_COEF_W];
+      read_word[LTM_LUMA_CB_LSB+:LTM_COEF_W] = work_cfg_q[LTM_CFG_CB_LSB+:LTM_COEF_W];
     end
     if (sel_luma_g) begin
-      read_word[LTM_COEF_W-1:0] = work_cfg_q[LTM_CFG_CG_LSB+:LTM_COEF_W];
+      read_word[LTM_LUMA_CG_LSB+:LTM_COEF_W] = work_cfg_q[LTM_CFG_CG_LSB+:LTM_COEF_W];
     end
     if (sel_lfloor) begin
       read_word[LTM_LOG_W-1:0] = work_cfg_q[LTM_CFG_LFLOOR_LSB+:LTM_LOG_W];
