@@ -71,6 +71,14 @@ module ant_ltm_csr_checker (
     rst_n_q <= rst_n;
   end
 
+  // ARMING
+  // Nothing is checked before the first reset, so the random power-on state raises no failure.
+  logic armed_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed_q <= 1'b1;
+  end
+
   // The formatter splits the arguments of sampled-value functions one per line, so the
   // properties below keep a hand layout.
   // verilog_format: off
@@ -85,38 +93,38 @@ module ant_ltm_csr_checker (
   assert property (@(posedge clk) past_valid && rst_n && !rst_n_q |-> !pready);
 
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) rst_n_q |-> pready);
 
   a_error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> done);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) pslverr |-> done);
 
   a_rdata_only_in_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !(done && !pwrite) |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !(done && !pwrite) |-> prdata == '0);
 
   a_error_read_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) pslverr |-> prdata == '0);
 
   a_read_only_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) read_only_write |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) read_only_write |-> pslverr);
 
   // REFUSED COMMIT
   a_refused_commit_keeps_sets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       refused_commit |=> $stable(work_cfg) && $stable(work_en) && $stable(next_cfg) &&
       $stable(next_en));
 
   a_refused_commit_keeps_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       refused_commit && !ltm_in_open |=> $stable(commit_pending));
 
   a_commit_sets_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       command_write && pwdata[LTM_CMD_COMMIT] && !pslverr |=> commit_pending &&
       next_cfg == $past(work_cfg) && next_en == $past(work_en));
 
   // INTERRUPT
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       irq == |(ev_irq_status & irq_enable));
 
   // verilog_format: on
@@ -147,16 +155,16 @@ module ant_ltm_csr_checker (
 
       // verilog_format: off
       a_count_saturates :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
           rst_n_q && !clear_done_q && count_before == {LTM_CNT_REG_W{1'b1}} |->
           count == {LTM_CNT_REG_W{1'b1}});
 
       a_count_steps :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
           rst_n_q && !clear_done_q |-> count == count_before || count == count_before + 1'b1);
 
       a_count_clears :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
           rst_n_q && clear_done_q |-> count == '0);
       // verilog_format: on
     end

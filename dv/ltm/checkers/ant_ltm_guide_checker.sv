@@ -38,13 +38,21 @@ module ant_ltm_guide_checker (
     end
   end
 
+  // ARMING
+  // Nothing is checked before the first reset, so the random power-on state raises no failure.
+  logic armed_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed_q <= 1'b1;
+  end
+
   // verilog_format: off
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_guide_valid == valid_line[LTM_GUIDE_LAT-1]);
 
   a_sideband_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_guide_valid |->
       ltm_guide_sb == beat_line[LTM_GUIDE_LAT-1]);
   // verilog_format: on

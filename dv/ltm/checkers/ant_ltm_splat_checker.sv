@@ -99,69 +99,77 @@ module ant_ltm_splat_checker (
     end
   end
 
+  // ARMING
+  // Nothing is checked before the first reset, so the random power-on state raises no failure.
+  logic armed_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed_q <= 1'b1;
+  end
+
   // The formatter splits the arguments of sampled-value functions one per line, so the
   // properties below keep a hand layout.
   // verilog_format: off
 
   // ROW ORDER
   a_row_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_splat_row_done |-> ltm_splat_row == next_row_q);
 
   a_frame_done_on_last_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_splat_row_done |-> ltm_splat_frame_done ==
       ({1'b0, ltm_splat_row} == rows_expected - 1'b1));
 
   a_frame_done_with_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_splat_frame_done |-> ltm_splat_row_done);
 
   a_reported_slot_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_splat_row_done |-> busy[ltm_splat_slot] && ready[ltm_splat_slot]);
 
   // SLOT OWNERSHIP
   a_slot_available :
-  assert property (@(posedge clk) disable iff (!rst_n) row_start || empty_take |-> free_any);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) row_start || empty_take |-> free_any);
 
   a_one_take_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(row_start && empty_take));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !(row_start && empty_take));
 
   a_take_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (take_mask & busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) (take_mask & busy) == '0);
 
   a_release_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       ltm_grid_slot_free |-> busy[ltm_grid_free_slot] && ready[ltm_grid_free_slot]);
 
   a_flush_into_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       flush && flush_keep |-> busy[flush_slot]);
 
   // FIRST FLUSH
   a_clear_on_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       taken_q |-> written[taken_slot_q*LTM_GRID_X_MAX+:LTM_GRID_X_MAX] == '0);
 
   a_first_flush_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       flush && flush_keep && flush_first |-> ##2 write_valid && write_keep &&
       write_data == $past(flush_data, 2));
 
   // RAM PORTS
   a_flush_clear_of_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       flush && flush_keep && !flush_first |->
       !(write_valid && write_keep && write_slot == flush_slot));
 
   // Grid reads reach only the RAMs of reported rows, which take no more flushes.
   a_flush_into_open_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       flush && flush_keep |-> !ready[flush_slot]);
 
   a_write_into_open_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       write_valid && write_keep |-> !ready[write_slot]);
 
   // verilog_format: on

@@ -31,17 +31,25 @@ module ant_ltm_top_checker (
     ltm_rst_n_q <= ltm_rst_n;
   end
 
+  // ARMING
+  // Nothing is checked before the first reset, so the random power-on state raises no failure.
+  logic armed_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!ltm_rst_n) armed_q <= 1'b1;
+  end
+
   // The formatter splits the arguments of sampled-value functions one per line, so the
   // properties below keep a hand layout.
   // verilog_format: off
 
   // OUTPUT STREAM
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!ltm_rst_n)
+  assert property (@(posedge clk) disable iff (!ltm_rst_n || !armed_q)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
 
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!ltm_rst_n)
+  assert property (@(posedge clk) disable iff (!ltm_rst_n || !armed_q)
       m_axis_tvalid && !m_axis_tready |=>
       $stable(m_axis_tdata) && $stable(m_axis_tuser) && $stable(m_axis_tlast));
 
