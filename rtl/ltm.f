@@ -5,9 +5,15 @@ rtl/common/ant_ram_sp.v
 rtl/common/ant_ram_sp_tile.v
 rtl/ltm/ant_ltm_in.v
 rtl/ltm/ant_ltm_guide.v
+rtl/ltm/ant_ltm_guide_luma.v
+rtl/ltm/ant_ltm_guide_log2.v
 rtl/ltm/ant_ltm_splat.v
+rtl/ltm/ant_ltm_splat_column.v
+rtl/ltm/ant_ltm_splat_rows.v
 rtl/ltm/ant_ltm_grid.v
 rtl/ltm/ant_ltm_slice.v
 rtl/ltm/ant_ltm_map.v
 rtl/ltm/ant_ltm_csr.v
+rtl/ltm/ant_ltm_csr_curve.v
+rtl/ltm/ant_ltm_csr_events.v
 rtl/ltm/ant_ltm_top.v
