@@ -74,9 +74,9 @@ module ant_ltm_slice (
   localparam [0:0] KindPair = LTM_KIND_PAIR[0:0];
 
   // INPUT STAGE
-  reg                 slice_valid_s1;
-  reg [ LTM_SB_W-1:0] slice_sb_s1;
-  reg [  LTotalW-1:0] slice_l_s1;
+  reg                slice_valid_s1;
+  reg [LTM_SB_W-1:0] slice_sb_s1;
+  reg [ LTotalW-1:0] slice_l_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,19 +92,19 @@ module ant_ltm_slice (
   end
 
   // BEAT GEOMETRY
-  wire [    LTM_CFG_W-1:0] slice_cfg_s1;
-  wire                     slice_pair_s1;
-  wire                     slice_sol_s1;
-  wire [LTM_S_SEL_W-1:0]   slice_ssel_s1;
-  wire [     LTM_X_W-1:0]  slice_x_s1;
-  wire [     LTM_Y_W-1:0]  slice_y_s1;
+  wire [  LTM_CFG_W-1:0] slice_cfg_s1;
+  wire                   slice_pair_s1;
+  wire                   slice_sol_s1;
+  wire [LTM_S_SEL_W-1:0] slice_ssel_s1;
+  wire [    LTM_X_W-1:0] slice_x_s1;
+  wire [    LTM_Y_W-1:0] slice_y_s1;
   // A legal frame keeps every vertex index below 64, so the upper bits stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     LTM_X_W-1:0]  slice_vx_wide_s1;
-  wire [     LTM_Y_W-1:0]  slice_vy_wide_s1;
+  wire [    LTM_X_W-1:0] slice_vx_wide_s1;
+  wire [    LTM_Y_W-1:0] slice_vy_wide_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     LTM_X_W-1:0]  slice_cell_mask_s1;
-  wire                     slice_new_col_s1;
+  wire [    LTM_X_W-1:0] slice_cell_mask_s1;
+  wire                   slice_new_col_s1;
 
   assign slice_cfg_s1 = slice_sb_s1[LTM_SB_PAR] ? ltm_csr_bank1 : ltm_csr_bank0;
   assign slice_pair_s1 = slice_valid_s1 && (slice_sb_s1[LTM_SB_KIND] == KindPair);
@@ -124,7 +124,7 @@ module ant_ltm_slice (
   // Three slots rotate over the vertex columns of a line. A beat uses slots lo and lo + 1, and
   // the fetch for a new column overwrites the slot of the column two back. Its last beat is at
   // least S/4 beats ahead, so it has passed ReadStage by the time the data lands.
-  reg [1:0] slice_slot_q;
+  reg  [1:0] slice_slot_q;
   wire [1:0] slice_slot_s1;
   wire [1:0] slice_slot_next_s1;
 
@@ -222,14 +222,14 @@ module ant_ltm_slice (
   assign ltm_slice_rd_row = slice_rd_row_q;
 
   // WORD CAPTURE
-  reg [GRID_RD_LAT-1:0] slice_land_q;
-  reg [            1:0] slice_land_slot_q[0:GRID_RD_LAT-1];
-  reg [LTM_GRID_WORD_W-1:0] slice_upper_q[0:Slots-1];
-  reg [LTM_GRID_WORD_W-1:0] slice_lower_q[0:Slots-1];
+  reg [    GRID_RD_LAT-1:0] slice_land_q;
+  reg [                1:0] slice_land_slot_q[0:GRID_RD_LAT-1];
+  reg [LTM_GRID_WORD_W-1:0] slice_upper_q    [      0:Slots-1];
+  reg [LTM_GRID_WORD_W-1:0] slice_lower_q    [      0:Slots-1];
 
-  integer stage;
+  always @(posedge clk or negedge rst_n) begin : landing_valid
+    integer stage;
 
-  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_land_q <= {GRID_RD_LAT{1'b0}};
     end else begin
@@ -240,7 +240,9 @@ module ant_ltm_slice (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : word_landing
+    integer stage;
+
     slice_land_slot_q[0] <= slice_rd_slot_q;
     for (stage = 1; stage < GRID_RD_LAT; stage = stage + 1) begin
       slice_land_slot_q[stage] <= slice_land_slot_q[stage-1];
@@ -253,15 +255,15 @@ module ant_ltm_slice (
 
   // QUAD WEIGHTS
   // The two quads of a beat share the vertex column, since S is a multiple of 4 pixels.
-  reg [           1:0] slice_bwsel_s2;
-  reg [LTM_LOG_W:0]    slice_t_s2     [0:LTM_QUADS-1];
-  reg [           7:0] slice_wx_s2    [0:LTM_QUADS-1];
-  reg [           7:0] slice_wy_s2;
-  reg                  slice_local_s2;
+  reg [        1:0] slice_bwsel_s2;
+  reg [LTM_LOG_W:0] slice_t_s2     [0:LTM_QUADS-1];
+  reg [        7:0] slice_wx_s2    [0:LTM_QUADS-1];
+  reg [        7:0] slice_wy_s2;
+  reg               slice_local_s2;
 
-  integer quad;
+  always @(posedge clk) begin : quad_weights
+    integer quad;
 
-  always @(posedge clk) begin
     slice_bwsel_s2 <= slice_cfg_s1[LTM_CFG_BW_LSB+:LTM_BW_SEL_W];
     slice_local_s2 <= slice_cfg_s1[LTM_CFG_LOCAL];
     for (quad = 0; quad < LTM_QUADS; quad = quad + 1) begin
@@ -274,18 +276,22 @@ module ant_ltm_slice (
   end
 
   // INTENSITY POSITION
-  reg [LTM_LOG_W:0] slice_t_shift [0:LTM_QUADS-1];
-  reg [LTM_BIN_W-1:0] slice_z0_s3 [0:LTM_QUADS-1];
-  reg [LTM_BIN_W-1:0] slice_z1_s3 [0:LTM_QUADS-1];
-  reg [8:0] slice_wz_s3 [0:LTM_QUADS-1];
+  reg [LTM_LOG_W:0] slice_t_shift[0:LTM_QUADS-1];
+  reg [LTM_BIN_W-1:0] slice_z0_s3[0:LTM_QUADS-1];
+  reg [LTM_BIN_W-1:0] slice_z1_s3[0:LTM_QUADS-1];
+  reg [8:0] slice_wz_s3[0:LTM_QUADS-1];
 
-  always @(*) begin
+  always @(*) begin : intensity_position
+    integer quad;
+
     for (quad = 0; quad < LTM_QUADS; quad = quad + 1) begin
       slice_t_shift[quad] = slice_t_s2[quad] >> (6 + slice_bwsel_s2);
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : intensity_register
+    integer quad;
+
     for (quad = 0; quad < LTM_QUADS; quad = quad + 1) begin
       if (slice_t_s2[quad][LTM_LOG_W]) begin
         slice_z0_s3[quad] <= {LTM_BIN_W{1'b0}};
@@ -305,19 +311,21 @@ module ant_ltm_slice (
 
   // BEAT DELAY
   // The beat itself, its L and its quad fields ride along to the stages that use them.
-  reg                 slice_valid_d [2:SliceLatency];
-  reg  [LTM_SB_W-1:0] slice_sb_d    [2:SliceLatency];
-  reg  [ LTotalW-1:0] slice_l_d     [2:SliceLatency];
-  reg  [LpTotalW-1:0] slice_lp_d    [1:SliceLatency];
-  reg  [         1:0] slice_slot_d  [2:ReadStage];
-  reg                 slice_local_d [3:SliceLatency];
-  reg  [         7:0] slice_wx_d    [3:ReadStage] [0:LTM_QUADS-1];
-  reg  [         7:0] slice_wy_d    [3:ReadStage];
-  reg  [LTM_BIN_W-1:0] slice_z0_d   [4:ReadStage] [0:LTM_QUADS-1];
-  reg  [LTM_BIN_W-1:0] slice_z1_d   [4:ReadStage] [0:LTM_QUADS-1];
-  reg  [         8:0] slice_wz_d    [4:ReadStage] [0:LTM_QUADS-1];
+  reg                 slice_valid_d[2:SliceLatency];
+  reg [ LTM_SB_W-1:0] slice_sb_d   [2:SliceLatency];
+  reg [  LTotalW-1:0] slice_l_d    [2:SliceLatency];
+  reg [ LpTotalW-1:0] slice_lp_d   [1:SliceLatency];
+  reg [          1:0] slice_slot_d [   2:ReadStage];
+  reg                 slice_local_d[3:SliceLatency];
+  reg [          7:0] slice_wx_d   [   3:ReadStage] [0:LTM_QUADS-1];
+  reg [          7:0] slice_wy_d   [   3:ReadStage];
+  reg [LTM_BIN_W-1:0] slice_z0_d   [   4:ReadStage] [0:LTM_QUADS-1];
+  reg [LTM_BIN_W-1:0] slice_z1_d   [   4:ReadStage] [0:LTM_QUADS-1];
+  reg [          8:0] slice_wz_d   [   4:ReadStage] [0:LTM_QUADS-1];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : beat_valid
+    integer stage;
+
     if (!rst_n) begin
       for (stage = 2; stage <= SliceLatency; stage = stage + 1) begin
         slice_valid_d[stage] <= 1'b0;
@@ -330,7 +338,10 @@ module ant_ltm_slice (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : beat_data
+    integer stage;
+    integer quad;
+
     slice_lp_d[1] <= ltm_guide_lp;
     slice_sb_d[2] <= slice_sb_s1;
     slice_l_d[2] <= slice_l_s1;
@@ -408,7 +419,9 @@ module ant_ltm_slice (
 
   assign slice_use_grid = slice_local_d[SliceLatency-1] && slice_grid_ok_q;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : base_select
+    integer quad;
+
     for (quad = 0; quad < LTM_QUADS; quad = quad + 1) begin
       slice_b_q[quad*LTM_LOG_W+:LTM_LOG_W] <= slice_use_grid ? slice_quad_b[quad] :
           slice_l_d[SliceLatency-1][quad*LTM_LOG_W+:LTM_LOG_W];

@@ -42,15 +42,15 @@ module ant_ltm_slice_quad (
   assign quad_word[3] = quad_lower_hi;
 
   // BIN SELECT
-  reg [LTM_LOG_W-1:0] quad_a_q1 [0:Corners-1];
-  reg [LTM_LOG_W-1:0] quad_c_q1 [0:Corners-1];
+  reg [LTM_LOG_W-1:0] quad_a_q1  [0:Corners-1];
+  reg [LTM_LOG_W-1:0] quad_c_q1  [0:Corners-1];
   reg [          8:0] quad_wz_q1;
   reg [          7:0] quad_wx_q1;
   reg [          7:0] quad_wy_q1;
 
-  integer corner;
+  always @(posedge clk) begin : bin_select
+    integer corner;
 
-  always @(posedge clk) begin
     for (corner = 0; corner < Corners; corner = corner + 1) begin
       quad_a_q1[corner] <= quad_word[corner][quad_z0*LTM_LOG_W+:LTM_LOG_W];
       quad_c_q1[corner] <= quad_word[corner][quad_z1*LTM_LOG_W+:LTM_LOG_W];
@@ -61,13 +61,15 @@ module ant_ltm_slice_quad (
   end
 
   // Z DIFFERENCE
-  reg [LTM_LOG_W-1:0] quad_a_q2 [0:Corners-1];
-  reg [  LTM_LOG_W:0] quad_dz_q2[0:Corners-1];
+  reg [LTM_LOG_W-1:0] quad_a_q2  [0:Corners-1];
+  reg [  LTM_LOG_W:0] quad_dz_q2 [0:Corners-1];
   reg [          8:0] quad_wz_q2;
   reg [          7:0] quad_wx_q2;
   reg [          7:0] quad_wy_q2;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : z_difference
+    integer corner;
+
     for (corner = 0; corner < Corners; corner = corner + 1) begin
       quad_a_q2[corner]  <= quad_a_q1[corner];
       quad_dz_q2[corner] <= {1'b0, quad_c_q1[corner]} - {1'b0, quad_a_q1[corner]};
@@ -78,12 +80,14 @@ module ant_ltm_slice_quad (
   end
 
   // Z PRODUCT
-  reg [LTM_LOG_W-1:0] quad_a_q3 [0:Corners-1];
-  reg [         23:0] quad_pz_q3[0:Corners-1];
+  reg [LTM_LOG_W-1:0] quad_a_q3  [0:Corners-1];
+  reg [         23:0] quad_pz_q3 [0:Corners-1];
   reg [          7:0] quad_wx_q3;
   reg [          7:0] quad_wy_q3;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : z_product
+    integer corner;
+
     for (corner = 0; corner < Corners; corner = corner + 1) begin
       quad_a_q3[corner]  <= quad_a_q2[corner];
       quad_pz_q3[corner] <= $signed({1'b0, quad_wz_q2}) * $signed(quad_dz_q2[corner]);
@@ -99,13 +103,17 @@ module ant_ltm_slice_quad (
   reg [7:0] quad_wx_q4;
   reg [7:0] quad_wy_q4;
 
-  always @(*) begin
+  always @(*) begin : z_sum
+    integer corner;
+
     for (corner = 0; corner < Corners; corner = corner + 1) begin
       quad_sz[corner] = {2'b00, quad_a_q3[corner], 9'd16} + quad_pz_q3[corner];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : z_register
+    integer corner;
+
     for (corner = 0; corner < Corners; corner = corner + 1) begin
       quad_vz_q4[corner] <= quad_sz[corner][FineW+4:5];
     end
@@ -114,14 +122,14 @@ module ant_ltm_slice_quad (
   end
 
   // X DIFFERENCE
-  reg [FineW-1:0] quad_vl_q5[0:1];
-  reg [  FineW:0] quad_dx_q5[0:1];
+  reg [FineW-1:0] quad_vl_q5 [0:1];
+  reg [  FineW:0] quad_dx_q5 [0:1];
   reg [      7:0] quad_wx_q5;
   reg [      7:0] quad_wy_q5;
 
-  integer row;
+  always @(posedge clk) begin : x_difference
+    integer row;
 
-  always @(posedge clk) begin
     for (row = 0; row < 2; row = row + 1) begin
       quad_vl_q5[row] <= quad_vz_q4[row];
       quad_dx_q5[row] <= {1'b0, quad_vz_q4[row+2]} - {1'b0, quad_vz_q4[row]};
@@ -131,11 +139,13 @@ module ant_ltm_slice_quad (
   end
 
   // X PRODUCT
-  reg [FineW-1:0] quad_vl_q6[0:1];
-  reg [     26:0] quad_px_q6[0:1];
+  reg [FineW-1:0] quad_vl_q6 [0:1];
+  reg [     26:0] quad_px_q6 [0:1];
   reg [      7:0] quad_wy_q6;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : x_product
+    integer row;
+
     for (row = 0; row < 2; row = row + 1) begin
       quad_vl_q6[row] <= quad_vl_q5[row];
       quad_px_q6[row] <= $signed({1'b0, quad_wx_q5}) * $signed(quad_dx_q5[row]);
@@ -148,13 +158,17 @@ module ant_ltm_slice_quad (
   reg [FineW-1:0] quad_vx_q7[0:1];
   reg [7:0] quad_wy_q7;
 
-  always @(*) begin
+  always @(*) begin : x_sum
+    integer row;
+
     for (row = 0; row < 2; row = row + 1) begin
       quad_sx[row] = {2'b00, quad_vl_q6[row], 8'd128} + quad_px_q6[row];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : x_register
+    integer row;
+
     for (row = 0; row < 2; row = row + 1) begin
       quad_vx_q7[row] <= quad_sx[row][FineW+7:8];
     end
@@ -187,7 +201,7 @@ module ant_ltm_slice_quad (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [26:0] quad_sy;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [LTM_LOG_W-1:0] quad_b_q10;
+  reg [LTM_LOG_W-1:0] quad_b_q10;
 
   assign quad_sy = {2'b00, quad_base_q9, 8'd0} + quad_py_q9;
 
