@@ -8,6 +8,9 @@ rtl/ltm/ant_ltm_guide.v
 rtl/ltm/ant_ltm_splat.v
 rtl/ltm/ant_ltm_grid.v
 rtl/ltm/ant_ltm_slice.v
+rtl/ltm/ant_ltm_slice_quad.v
 rtl/ltm/ant_ltm_map.v
+rtl/ltm/ant_ltm_map_quad.v
+rtl/ltm/ant_ltm_map_exp2.v
 rtl/ltm/ant_ltm_csr.v
 rtl/ltm/ant_ltm_top.v

@@ -4,30 +4,50 @@ module ant_ltm_map_checker #(
     parameter int COUNT_W = 7,
     parameter int OCC_W = 8
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [ LTM_CFG_W-1:0]  ltm_csr_bank0,
-    input logic [ LTM_CFG_W-1:0]  ltm_csr_bank1,
-    input logic                   ltm_in_valid,
-    input logic                   ltm_map_credit,
-    input logic                   ltm_map_frame_done,
-    input logic                   m_axis_tvalid,
-    input logic                   m_axis_tready,
-    input logic [          47:0]  m_axis_tdata,
-    input logic [           8:0]  m_axis_tuser,
-    input logic                   m_axis_tlast,
-    // internals
-    input logic                   map_push,
-    input logic [  LTM_SB_W-1:0]  map_push_sb,
-    input logic [   COUNT_W-1:0]  map_fifo_count,
-    input logic [     OCC_W-1:0]  map_occ_q
+    clk,
+    rst_n,
+    ltm_csr_bank0,
+    ltm_csr_bank1,
+    ltm_in_valid,
+    ltm_map_credit,
+    ltm_map_frame_done,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tuser,
+    m_axis_tlast,
+    map_push,
+    map_push_sb,
+    map_fifo_count,
+    map_occ_q
 );
 
-  // The shared include files define more names than the checker uses.
+  // The shared include files define more names than the checker uses, and only W and H of
+  // each bank are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDPARAM */
   `include "ant_ltm_defs.vh"
   `include "ant_ltm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic [LTM_CFG_W-1:0] ltm_csr_bank0;
+  input logic [LTM_CFG_W-1:0] ltm_csr_bank1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic ltm_in_valid;
+  input logic ltm_map_credit;
+  input logic ltm_map_frame_done;
+  input logic m_axis_tvalid;
+  input logic m_axis_tready;
+  input logic [47:0] m_axis_tdata;
+  input logic [8:0] m_axis_tuser;
+  input logic m_axis_tlast;
+  // internals
+  input logic map_push;
+  input logic [LTM_SB_W-1:0] map_push_sb;
+  input logic [COUNT_W-1:0] map_fifo_count;
+  input logic [OCC_W-1:0] map_occ_q;
 
   logic pop;
 
@@ -37,15 +57,22 @@ module ant_ltm_map_checker #(
   property p_out_hold;
     @(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=>
-        m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tuser) && $stable(m_axis_tlast);
+        m_axis_tvalid && $stable(
+        m_axis_tdata
+    ) && $stable(
+        m_axis_tuser
+    ) && $stable(
+        m_axis_tlast
+    );
   endproperty
   a_out_hold :
   assert property (p_out_hold)
   else $error("ant_ltm_map: output beat changed while stalled");
 
   property p_out_known;
-    @(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid |-> !$isunknown({m_axis_tdata, m_axis_tuser, m_axis_tlast});
+    @(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(
+        {m_axis_tdata, m_axis_tuser, m_axis_tlast}
+    );
   endproperty
   a_out_known :
   assert property (p_out_known)
@@ -94,8 +121,7 @@ module ant_ltm_map_checker #(
   else $error("ant_ltm_map: push into a full FIFO");
 
   property p_done_at_push;
-    @(posedge clk) disable iff (!rst_n)
-      ltm_map_frame_done == (map_push && map_push_sb[LTM_SB_EOF]);
+    @(posedge clk) disable iff (!rst_n) ltm_map_frame_done == (map_push && map_push_sb[LTM_SB_EOF]);
   endproperty
   a_done_at_push :
   assert property (p_done_at_push)
@@ -113,8 +139,12 @@ module ant_ltm_map_checker #(
   logic out_open_q;
   logic [LTM_Y_W-1:0] out_line_q;
   logic [LTM_BEAT_IDX_W-1:0] out_beat_q;
-  logic [LTM_CFG_W-1:0] push_cfg;
+  logic [LTM_X_W-1:0] push_w;
+  logic [LTM_Y_W-1:0] push_h;
+  // W is a multiple of 16, so its two low bits are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LTM_X_W-1:0] cur_w;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LTM_Y_W-1:0] cur_h;
   logic out_sof;
   logic [LTM_Y_W-1:0] out_line;
@@ -122,13 +152,16 @@ module ant_ltm_map_checker #(
   logic out_eol_due;
   logic out_eof_due;
 
-  assign push_cfg = map_push_sb[LTM_SB_PAR] ? ltm_csr_bank1 : ltm_csr_bank0;
+  assign push_w = map_push_sb[LTM_SB_PAR] ? ltm_csr_bank1[LTM_CFG_W_LSB+:LTM_X_W] :
+      ltm_csr_bank0[LTM_CFG_W_LSB+:LTM_X_W];
+  assign push_h = map_push_sb[LTM_SB_PAR] ? ltm_csr_bank1[LTM_CFG_H_LSB+:LTM_Y_W] :
+      ltm_csr_bank0[LTM_CFG_H_LSB+:LTM_Y_W];
   assign out_sof = m_axis_tuser[0];
   assign cur_w = geo_w_q[geo_rd_q];
   assign cur_h = geo_h_q[geo_rd_q];
   assign out_line = out_open_q ? out_line_q : '0;
   assign out_beat = out_open_q ? out_beat_q : '0;
-  assign out_eol_due = out_beat == LTM_BEAT_IDX_W'(cur_w / 4 - 1);
+  assign out_eol_due = out_beat == cur_w[LTM_X_W-1:2] - 1'b1;
   assign out_eof_due = out_eol_due && out_line == cur_h - 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,12 +174,11 @@ module ant_ltm_map_checker #(
       out_beat_q  <= '0;
     end else begin
       if (map_push && map_push_sb[LTM_SB_SOF]) begin
-        geo_w_q[geo_wr_q] <= push_cfg[LTM_CFG_W_LSB+:LTM_X_W];
-        geo_h_q[geo_wr_q] <= push_cfg[LTM_CFG_H_LSB+:LTM_Y_W];
+        geo_w_q[geo_wr_q] <= push_w;
+        geo_h_q[geo_wr_q] <= push_h;
         geo_wr_q <= geo_wr_q + 2'd1;
       end
-      geo_count_q <= geo_count_q + 3'(map_push && map_push_sb[LTM_SB_SOF]) -
-          3'(pop && out_eof_due);
+      geo_count_q <= geo_count_q + 3'(map_push && map_push_sb[LTM_SB_SOF]) - 3'(pop && out_eof_due);
       if (pop) begin
         if (out_eof_due) begin
           out_open_q <= 1'b0;
