@@ -12,7 +12,10 @@ rtl/ltm/ant_ltm_splat_column.v
 rtl/ltm/ant_ltm_splat_rows.v
 rtl/ltm/ant_ltm_grid.v
 rtl/ltm/ant_ltm_slice.v
+rtl/ltm/ant_ltm_slice_quad.v
 rtl/ltm/ant_ltm_map.v
+rtl/ltm/ant_ltm_map_quad.v
+rtl/ltm/ant_ltm_map_exp2.v
 rtl/ltm/ant_ltm_csr.v
 rtl/ltm/ant_ltm_csr_curve.v
 rtl/ltm/ant_ltm_csr_events.v
