@@ -111,13 +111,23 @@ Output
 
 - Every output frame has exactly H lines of exactly W/4 beats, whatever arrived. TUSER bit 0 is set on the first beat of the frame and TLAST on the last beat of every line.
 - TUSER bits 7:1 of every beat of a line are the carried bits of the input line it came from, and 0 for a line the block generated. TUSER bit 8 is set on every beat of a repaired line (see Input repair).
-- Output line y of a frame leaves while input line y+1 arrives when y is even, and after input line y+1 when y is odd. The last line of a frame leaves as soon as it has arrived, so a frame never waits for the next one.
+- Output line y of a frame leaves while input line y+1 arrives when y is even. When y is odd, it leaves once input line y is complete, while input line y+1 arrives. The last line of a frame leaves as soon as it has arrived, so a frame never waits for the next one.
 - Output frames leave in the order the frames opened, each whole, with no beat lost or repeated under any pattern of ``m_axis_tready``.
 
 Back-pressure
 -------------
 
 The datapath from the line pair buffer to the output is a fixed-latency pipeline that ends in an output FIFO. The input side starts a beat into that pipeline only while the FIFO has room for every beat the pipeline can still deliver, so output back-pressure reaches ``s_axis_tready`` and nothing inside the block is dropped or duplicated. With ``m_axis_tready`` always high, ``s_axis_tready`` stays high through a frame of W = 3840 with back-to-back lines and back-to-back frames, apart from the repair cases below, where the block lowers ``s_axis_tready`` while it generates beats.
+
+``s_axis_tready`` is low only in these cases:
+
+- in reset and in the first cycle after it,
+- while an odd line of an open frame waits for room in the output pipeline,
+- while an odd line waits until the odd line of the line pair before it has been read out. With the output always ready this happens only when a frame with a smaller W follows a frame with a larger one, because the last line of the earlier frame is read out at its own W,
+- while the block generates beats (Input repair) and in the cycle in which a frame times out,
+- while a frame is open, in every cycle in which ``s_axis_tvalid`` and TUSER bit 0 are both high.
+
+While no frame is open or the last frame is complete, ``s_axis_tready`` is high, so a beat that is not part of an open frame never waits.
 
 Frame handling
 ==============
@@ -127,9 +137,9 @@ The input side is in one of three states. A frame is *open* from its frame start
 Opening a frame
 ---------------
 
-- An accepted beat with TUSER bit 0 while no frame is open or the last frame is complete opens a new frame if CTRL.EN of the committed set is 1. The committed set is copied into the shadow bank of the new frame (see Registers), the frame parity toggles (the first frame after reset has parity 0), and the beat is beat 0 of line 0.
+- An accepted beat with TUSER bit 0 while no frame is open or the last frame is complete opens a new frame if CTRL.EN of the committed set is 1. The committed set of the cycle in which the beat is accepted is copied into the shadow bank of the new frame (see Registers), the frame parity toggles (the first frame after reset has parity 0), and the beat is beat 0 of line 0.
 - With CTRL.EN 0 in the committed set the beat opens nothing. It is dropped and counted as EXTRA_BEAT when the last frame is complete and as OUTSIDE_BEAT when no frame is open, and the state does not change.
-- A beat with TUSER bit 0 while a frame is open is a cut frame. The block lowers ``s_axis_tready`` without accepting that beat, ends the open frame as given in Input repair, and then accepts the beat as the start of a new frame.
+- A beat with TUSER bit 0 while a frame is open is a cut frame. The block lowers ``s_axis_tready`` without accepting that beat, ends the open frame as given in Input repair, and then accepts the beat as the start of a new frame. The frame is complete once its last generated line is done, so the held beat is then handled as any frame start, and is dropped as EXTRA_BEAT when CTRL.EN is 0.
 
 Input repair
 ------------
@@ -170,12 +180,15 @@ Input repair
 - A line that is completed early (short line, cut frame, timeout) keeps the pixels it received, and its generated beats carry zero pixels. A generated line carries zero pixels and carried bits 0. Every repaired line has TUSER bit 8 set on all of its output beats.
 - A frame *has a fault* if any of its lines was repaired, it was cut or timed out, or an EXTRA_BEAT was counted between its line H-1 and the next frame start. The grid of a frame with a fault is never applied (see Grid ownership).
 - A line of the input that ends short only because the frame is cut or times out counts as CUT_FRAME or TIMEOUT alone, not as SHORT_LINE.
+- Line H-1 is complete at its beat W/4 - 1, so the frame is complete from then on. When line H-1 is long, its remaining beats up to TLAST count as EXTRA_BEAT, one each.
+- A short line's generated beats, and the beats of a cut or timed-out frame, are generated one per cycle with ``s_axis_tready`` low, at the rate the output pipeline admits them.
 
 Frame timeout
 -------------
 
 - The timeout counts cycles in which a frame is open, ``s_axis_tready`` is high and ``s_axis_tvalid`` is low. Every accepted beat restarts the count from zero, and so does the frame open. A cycle with ``s_axis_tready`` low neither counts nor restarts the count, so output back-pressure never closes a frame.
-- The frame times out in the cycle in which the count reaches FRAME_TIMEOUT, a beat offered in that cycle is not accepted, and the frame is closed as given in Input repair. FRAME_TIMEOUT 0 disables the timeout.
+- The frame times out in the cycle after the counted cycle that brings the count to FRAME_TIMEOUT. ``s_axis_tready`` is low in that cycle, a beat offered in it is not accepted, and the frame is closed as given in Input repair. FRAME_TIMEOUT 0 disables the timeout.
+- A timed-out frame has at most FRAME_TIMEOUT counted cycles, so with the output always ready an open frame that gets no beats is closed and emitted within FRAME_TIMEOUT cycles plus the cycles that generate its missing beats.
 - Nothing is counted once line H-1 is complete. The frame then waits complete for the next frame start, so vertical blanking of any length is not a fault.
 
 Grid ownership

@@ -97,3 +97,14 @@ localparam integer LTM_EV_OUTSIDE_BEAT = 6;  // beat with no frame open
 localparam integer LTM_EV_GRID_DROP = 7;  // faulted frame's grid discarded
 localparam integer LTM_EV_N = 8;
 localparam integer LTM_CNT_REG_W = 16;
+
+// INPUT UNIT
+localparam integer LTM_IN_STATE_W = 2;
+localparam [LTM_IN_STATE_W-1:0] LTM_IN_NONE = 2'd0;  // no frame, after reset or a timeout
+localparam [LTM_IN_STATE_W-1:0] LTM_IN_OPEN = 2'd1;
+localparam [LTM_IN_STATE_W-1:0] LTM_IN_COMPLETE = 2'd2;  // line H-1 done, waiting for a start
+localparam integer LTM_IN_WORD_W = 2 * LTM_BEAT_W;  // pair buffer word, two beats
+localparam integer LTM_IN_WORDS = LTM_MAX_BEATS / 2;  // words per buffered line
+localparam integer LTM_IN_ADDR_W = 9;
+localparam integer LTM_IN_DEPTH = 4;  // beats between a credit and the pair buffer output
+localparam integer LTM_IN_OCC_W = 3;
