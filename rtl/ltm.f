@@ -4,6 +4,8 @@ rtl/common/ant_fifo.v
 rtl/common/ant_ram_sp.v
 rtl/common/ant_ram_sp_tile.v
 rtl/ltm/ant_ltm_in.v
+rtl/ltm/ant_ltm_in_frame.v
+rtl/ltm/ant_ltm_in_pair.v
 rtl/ltm/ant_ltm_guide.v
 rtl/ltm/ant_ltm_splat.v
 rtl/ltm/ant_ltm_grid.v
