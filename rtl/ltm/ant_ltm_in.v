@@ -32,7 +32,7 @@ module ant_ltm_in (
   // PORTS
   // ltm_in_valid is high in a cycle with ltm_map_credit high, one beat per credit, and carries
   // ltm_in_sb, ltm_in_pix_top and ltm_in_pix_bot in that cycle. A pair beat of odd input line y
-  // leaves at least three cycles after that input beat is accepted, an odd beat at least three
+  // leaves at least three cycles after that input beat is accepted, an odd beat at least four
   // cycles after the line's last beat. ltm_in_open is high, combinationally, in the cycle in
   // which a frame-start beat is accepted and opens a frame, and the frame takes the committed set
   // of that cycle; ltm_in_open_par is the parity of that frame. ltm_in_frame_open is high from

@@ -70,7 +70,8 @@ module ant_ltm_in_frame (
   reg                       next_par_q;
   reg  [LTM_BEAT_IDX_W-1:0] last_beat_q;  // W/4 - 1 of the open frame
   reg  [       LTM_Y_W-1:0] last_line_q;  // H - 1 of the open frame
-  reg  [     LTM_FTO_W-1:0] fto_q;
+  reg                       fto_on_q;  // FRAME_TIMEOUT of the open frame is not 0
+  reg  [     LTM_FTO_W-1:0] fto_last_q;  // FRAME_TIMEOUT - 1
   reg  [       LTM_Y_W-1:0] line_q;
   reg  [LTM_BEAT_IDX_W-1:0] beat_q;
   reg                       drop_q;  // rest of a long line
@@ -87,11 +88,13 @@ module ant_ltm_in_frame (
   // CONFIGURATION OF A NEW FRAME
   wire [LTM_BEAT_IDX_W-1:0] cfg_beats;
   wire [       LTM_Y_W-1:0] cfg_height;
+  wire [     LTM_FTO_W-1:0] cfg_fto;
   wire [LTM_BEAT_IDX_W-1:0] cfg_last_beat;
   wire [       LTM_Y_W-1:0] cfg_last_line;
 
   assign cfg_beats = ltm_csr_cfg_next[LTM_CFG_W_LSB+2+:LTM_BEAT_IDX_W];
   assign cfg_height = ltm_csr_cfg_next[LTM_CFG_H_LSB+:LTM_Y_W];
+  assign cfg_fto = ltm_csr_cfg_next[LTM_CFG_FTO_LSB+:LTM_FTO_W];
   assign cfg_last_beat = cfg_beats - 1'b1;
   assign cfg_last_line = cfg_height - 1'b1;
 
@@ -133,9 +136,8 @@ module ant_ltm_in_frame (
   assign line_take = take && (open_now || (frame_open && !drop_q));
   assign drop_take = take && frame_open && drop_q;
   assign generate_beat = (pad_q || close_q) && room;
-  assign at_last_beat = open_now ? (cfg_last_beat == {LTM_BEAT_IDX_W{1'b0}}) :
-      (beat_q == last_beat_q);
-  assign at_last_line = open_now ? (cfg_last_line == {LTM_Y_W{1'b0}}) : (line_q == last_line_q);
+  assign at_last_beat = open_now ? (cfg_beats == 1) : (beat_q == last_beat_q);
+  assign at_last_line = open_now ? (cfg_height == 1) : (line_q == last_line_q);
   assign long_now = line_take && at_last_beat && !s_axis_tlast;
   assign short_now = line_take && !at_last_beat && s_axis_tlast;
 
@@ -161,7 +163,8 @@ module ant_ltm_in_frame (
       next_par_q    <= 1'b0;
       last_beat_q   <= {LTM_BEAT_IDX_W{1'b0}};
       last_line_q   <= {LTM_Y_W{1'b0}};
-      fto_q         <= {LTM_FTO_W{1'b0}};
+      fto_on_q      <= 1'b0;
+      fto_last_q    <= {LTM_FTO_W{1'b0}};
       line_q        <= {LTM_Y_W{1'b0}};
       beat_q        <= {LTM_BEAT_IDX_W{1'b0}};
       drop_q        <= 1'b0;
@@ -180,7 +183,8 @@ module ant_ltm_in_frame (
         next_par_q    <= !next_par_q;
         last_beat_q   <= cfg_last_beat;
         last_line_q   <= cfg_last_line;
-        fto_q         <= ltm_csr_cfg_next[LTM_CFG_FTO_LSB+:LTM_FTO_W];
+        fto_on_q      <= (cfg_fto != {LTM_FTO_W{1'b0}});
+        fto_last_q    <= cfg_fto - 1'b1;
         frame_fault_q <= 1'b0;
       end
 
@@ -222,8 +226,8 @@ module ant_ltm_in_frame (
   end
 
   // FRAME TIMEOUT
-  // The count compares against FRAME_TIMEOUT one cycle ahead, so the timeout cycle itself starts
-  // from a flop and the ready path stays short.
+  // The count compares against FRAME_TIMEOUT - 1 one cycle ahead, so the timeout cycle starts
+  // from a flop and neither the ready path nor the count carries an adder into a compare.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q     <= {LTM_FTO_W{1'b0}};
@@ -232,9 +236,9 @@ module ant_ltm_in_frame (
       if (take || tout_fire) begin
         idle_q     <= {LTM_FTO_W{1'b0}};
         tout_due_q <= 1'b0;
-      end else if (idle_cycle && fto_q != {LTM_FTO_W{1'b0}}) begin
+      end else if (idle_cycle && fto_on_q) begin
         idle_q     <= idle_q + 1'b1;
-        tout_due_q <= (idle_q + 1'b1 == fto_q);
+        tout_due_q <= (idle_q == fto_last_q);
       end
     end
   end

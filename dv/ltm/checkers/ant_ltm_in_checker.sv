@@ -243,7 +243,7 @@ bind ant_ltm_in ant_ltm_in_checker u_ltm_in_checker (
     .cfg_last_beat    (u_frame.cfg_last_beat),
     .cfg_last_line    (u_frame.cfg_last_line),
     .last_line        (u_frame.last_line_q),
-    .fto              (u_frame.fto_q),
+    .fto              (u_frame.fto_on_q ? u_frame.fto_last_q + 24'd1 : 24'd0),
     .acc_use          (u_pair.acc_use),
     .read_use         (u_pair.read_use),
     .push             (u_pair.push),

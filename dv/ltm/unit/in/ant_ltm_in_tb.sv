@@ -557,7 +557,8 @@ module ant_ltm_in_tb;
           next_en = ($urandom_range(19) != 0);
           push_faulty_frame(w, h, 40, 20, 12, next_fto);
           if ($urandom_range(9) == 0) begin
-            beat_t s = '{default: 0};
+            beat_t s;
+            s = '{default: 0};
             s.data = pixels();
             s.user = 8'($urandom) & 8'hFE;
             s.last = 1'($urandom);
