@@ -4,7 +4,7 @@
 LTM_FORMAL_TASKS := \
 	ltm_in_geom:formal/ltm/ant_ltm_in.sby:geom \
 	ltm_in_tout:formal/ltm/ant_ltm_in.sby:tout \
-	ltm_in_progress:formal/ltm/ant_ltm_in.sby:progress \
+	ltm_in_live:formal/ltm/ant_ltm_in.sby:progress \
 	ltm_in_cover:formal/ltm/ant_ltm_in.sby:cover
 
 LTM_FORMAL_BUILD ?= build/formal

@@ -26,7 +26,8 @@ module ant_ltm_in_checker (
     input logic        pair_push,
     input logic        odd_push,
     input logic        readout_start,
-    input logic        readout_busy
+    input logic        readout_busy,
+    input logic        step
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -200,6 +201,19 @@ module ant_ltm_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       wait_q <= 24'd4 * (({12'd0, last_line} + 24'd1) * 24'(LTM_MAX_BEATS) + 24'd1024));
 
+  // With a credit, a wait never passes a cycle without a generated beat, a readout beat or a
+  // beat sent.
+  logic [2:0] quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet_q <= '0;
+    else if (s_axis_tready || step || !ltm_map_credit) quiet_q <= '0;
+    else if (quiet_q != 3'd7) quiet_q <= quiet_q + 1'b1;
+  end
+
+  a_progress_step :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_q <= 3'd1);
+
   // COVER
   c_short_line :
   cover property (@(posedge clk) disable iff (!rst_n) ltm_in_ev[LTM_EV_SHORT_LINE]);
@@ -251,5 +265,6 @@ bind ant_ltm_in ant_ltm_in_checker u_ltm_in_checker (
     .pair_push        (u_pair.s1_valid_q),
     .odd_push         (u_pair.r1_valid_q),
     .readout_start    (u_pair.ltm_in_lb_valid && u_pair.ltm_in_lb_eol && u_pair.lb_odd),
-    .readout_busy     (u_pair.rd_busy_q)
+    .readout_busy     (u_pair.rd_busy_q),
+    .step             (ltm_in_lb_valid || u_pair.rd_load || u_pair.queue_pop)
 );
