@@ -139,7 +139,7 @@ Opening a frame
 
 - An accepted beat with TUSER bit 0 while no frame is open or the last frame is complete opens a new frame if CTRL.EN of the committed set is 1. The committed set of the cycle in which the beat is accepted is copied into the shadow bank of the new frame (see Registers), the frame parity toggles (the first frame after reset has parity 0), and the beat is beat 0 of line 0.
 - With CTRL.EN 0 in the committed set the beat opens nothing. It is dropped and counted as EXTRA_BEAT when the last frame is complete and as OUTSIDE_BEAT when no frame is open, and the state does not change.
-- A beat with TUSER bit 0 while a frame is open is a cut frame. The block lowers ``s_axis_tready`` without accepting that beat, ends the open frame as given in Input repair, and then accepts the beat as the start of a new frame. The frame is complete once its last generated line is done, so the held beat is then handled as any frame start, and is dropped as EXTRA_BEAT when CTRL.EN is 0.
+- A beat with TUSER bit 0 while a frame is open is a cut frame. The cut is decided in the first cycle in which the beat is offered while the block is not generating beats, and the frame is closed even if the sender then withdraws the beat. The block lowers ``s_axis_tready`` without accepting that beat, ends the open frame as given in Input repair, and then accepts the beat as the start of a new frame. The frame is complete once its last generated line is done, so the held beat is then handled as any frame start, and is dropped as EXTRA_BEAT when CTRL.EN is 0.
 
 Input repair
 ------------

@@ -125,6 +125,8 @@ module ant_ltm_in_tb;
   int live = 0;
   int stuck_ready = 0;  // offered beats not taken while the test expects full rate
   bit expect_full_rate = 1'b0;
+  int stall_run = 0;  // credit-free cycles of the open frame in a row
+  int long_stalls = 0;  // stalls of an open frame longer than its timeout
 
   function automatic logic [LTM_SB_W-1:0] make_sb(bit sof, bit eof, bit sol, bit eol, bit kind,
                                                    bit par, bit rep, bit fault, int line, int beat,
@@ -299,6 +301,9 @@ module ant_ltm_in_tb;
       end
 
       if (expect_full_rate && s_valid && !s_ready) stuck_ready++;
+      if (m_state == M_OPEN && !credit) stall_run++;
+      else stall_run = 0;
+      if (m_fto != 0 && stall_run == m_fto + 1) long_stalls++;
       if (open_pulse !== (s_valid && s_ready && s_user[0] && cfg_en)) begin
         $display("ERROR cycle %0d: ltm_in_open %b", cycle, open_pulse);
         errors++;
@@ -629,6 +634,11 @@ module ant_ltm_in_tb;
     end
     if (stuck_ready != 0) begin
       $display("ERROR: s_axis_tready low on %0d offered beats at full rate", stuck_ready);
+      errors++;
+    end
+    if (test == "long_stall" && (long_stalls == 0 || d_ev_cnt[LTM_EV_TIMEOUT] != 0)) begin
+      $display("ERROR: %0d stalls past the timeout, %0d timeouts", long_stalls,
+               d_ev_cnt[LTM_EV_TIMEOUT]);
       errors++;
     end
     if (checked == 0) begin
