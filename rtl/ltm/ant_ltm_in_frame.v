@@ -125,6 +125,8 @@ module ant_ltm_in_frame (
   assign idle_cycle = frame_open && s_axis_tready && !s_axis_tvalid;
 
   // LINE BEAT
+  // Parity and line length are used on odd lines only, so the opening beat needs no bypass of
+  // the new frame's values.
   wire line_take;
   wire generate_beat;
   wire at_last_beat;
@@ -145,10 +147,10 @@ module ant_ltm_in_frame (
   assign ltm_in_lb_data = line_take ? s_axis_tdata : {LTM_BEAT_W{1'b0}};
   assign ltm_in_lb_line = line_q;
   assign ltm_in_lb_beat = beat_q;
-  assign ltm_in_lb_last_beat = open_now ? cfg_last_beat : last_beat_q;
+  assign ltm_in_lb_last_beat = last_beat_q;
   assign ltm_in_lb_eol = at_last_beat;
   assign ltm_in_lb_eof = at_last_beat && at_last_line;
-  assign ltm_in_lb_par = open_now ? next_par_q : par_q;
+  assign ltm_in_lb_par = par_q;
   assign ltm_in_lb_rep = line_rep_q || close_q || long_now || short_now;
   assign ltm_in_lb_carry = (beat_q != {LTM_BEAT_IDX_W{1'b0}}) ? line_carry_q :
       line_take ? s_axis_tuser[LTM_TUSER_IN_W-1:1] : {LTM_CARRY_W{1'b0}};
