@@ -188,7 +188,7 @@ Frame timeout
 
 - The timeout counts cycles in which a frame is open, ``s_axis_tready`` is high and ``s_axis_tvalid`` is low. Every accepted beat restarts the count from zero, and so does the frame open. A cycle with ``s_axis_tready`` low neither counts nor restarts the count, so output back-pressure never closes a frame.
 - The frame times out in the cycle after the counted cycle that brings the count to FRAME_TIMEOUT. ``s_axis_tready`` is low in that cycle, a beat offered in it is not accepted, and the frame is closed as given in Input repair. FRAME_TIMEOUT 0 disables the timeout.
-- A timed-out frame has at most FRAME_TIMEOUT counted cycles, so with the output always ready an open frame that gets no beats is closed and emitted within FRAME_TIMEOUT cycles plus the cycles that generate its missing beats.
+- The count never exceeds FRAME_TIMEOUT. With the output always ready, an open frame that gets no beats therefore times out within FRAME_TIMEOUT + 1 cycles, and its missing beats are generated after that.
 - Nothing is counted once line H-1 is complete. The frame then waits complete for the next frame start, so vertical blanking of any length is not a fault.
 
 Grid ownership
