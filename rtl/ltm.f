@@ -7,6 +7,10 @@ rtl/ltm/ant_ltm_in.v
 rtl/ltm/ant_ltm_guide.v
 rtl/ltm/ant_ltm_splat.v
 rtl/ltm/ant_ltm_grid.v
+rtl/ltm/ant_ltm_grid_frame.v
+rtl/ltm/ant_ltm_grid_blur.v
+rtl/ltm/ant_ltm_grid_div.v
+rtl/ltm/ant_ltm_grid_mem.v
 rtl/ltm/ant_ltm_slice.v
 rtl/ltm/ant_ltm_map.v
 rtl/ltm/ant_ltm_csr.v

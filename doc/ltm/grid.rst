@@ -37,7 +37,7 @@ A vertex with BC = 0 takes the log value of its own intensity position:
 The hardware reaches the exact quotient without a divider. The description below is not needed to model the grid, since the rounded quotient above is its result for every BC from 1 to 2^19 - 1 and every BS from 0 to 8191 BC.
 
 - The count is normalized, s = 18 - floor(log2 BC), m = BC << s (2^18 <= m < 2^19), and the sum is shifted alike, n = BS << s (n < 2^32).
-- A table of 128 entries of 16 bits is indexed by the seven bits below the leading one of m, k = (m >> 11) mod 128. Entry k is T(k) = floor((2^25 + 257 + 2k) / (514 + 4k)), the reciprocal of the midpoint of its interval rounded to nearest, from 32832 to 65280.
+- A table of 128 entries of 16 bits is indexed by the seven bits below the leading one of m, k = (m >> 11) mod 128. Entry k is T(k) = floor((2^25 + 257 + 2k) / (514 + 4k)), the reciprocal of the midpoint of its interval rounded to nearest, from 32832 to 65281.
 - The Newton step forms t = (m >> 3) T(k) and f = (2^32 - t) >> 16, the factor 2 - m y0 of y1 = y0 (2 - m y0).
 - The first quotient is q0 = (n >> 16) T(k), in parallel with t, and the estimate is qa = (((q0 >> 16) f) >> 17). It lies within one of floor(BS / BC).
 - The remainder r = BS - qa BC selects the result, Bn = qa - 1 + [2r >= -BC] + [2r >= BC] + [2r >= 3 BC], which equals the rounded quotient whenever the estimate is within one.

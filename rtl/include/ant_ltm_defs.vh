@@ -97,3 +97,12 @@ localparam integer LTM_EV_OUTSIDE_BEAT = 6;  // beat with no frame open
 localparam integer LTM_EV_GRID_DROP = 7;  // faulted frame's grid discarded
 localparam integer LTM_EV_N = 8;
 localparam integer LTM_CNT_REG_W = 16;
+
+// GRID BUILD
+localparam integer LTM_GRID_RD_LAT = 2;  // cycles from ltm_slice_rd_en to ltm_grid_rd_upper/lower
+localparam integer LTM_GRID_SPLAT_ROWS = 3;  // row slots read together, rows j-1, j and j+1
+localparam integer LTM_GRID_KEY_W = 2 * LTM_X_W + LTM_S_SEL_W + LTM_LOG_W + LTM_BW_SEL_W;
+localparam integer LTM_BLUR_SUM_Y_W = LTM_SUM_W + 2;  // sum after the first [1 2 1] pass
+localparam integer LTM_BLUR_CNT_Y_W = LTM_CNT_W + 2;
+localparam integer LTM_BLUR_SUM_I_W = LTM_SUM_W + 4;  // after the second pass
+localparam integer LTM_BLUR_CNT_I_W = LTM_CNT_W + 4;
