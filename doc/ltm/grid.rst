@@ -65,4 +65,6 @@ Completion bound
 
 The builder finalizes vertex row j as soon as the splat reports row j + 1, and row ny - 1 as soon as the splat reports it. It handles one spatial vertex with all 16 bins per cycle and spends nx + 1 cycles on a row. Quad row H - 2 falls into vertex row jl = floor((H - 2 + S/2) / S), so rows jl - 1 to ny - 1 remain when the splat reports row jl at the end of the frame. These are three rows when (H - 2) mod S < S/2 and two otherwise.
 
-The last vertex of the grid is written at most 3 (nx + 1) + 21 + R cycles after the splat reports row jl. R counts the cycles in which the slicer reads the active grid within that window while temporal smoothing is on (the builder waits for them). The first pair beat of frame n+1 reaches the slicer at least W/4 cycles after the last pair beat of frame n, since the W/4 odd beats of line H-1 come between. The tightest legal case is W = 256 and S = 32 with nx = 9, where the grid is complete 51 + R cycles after the splat reports row jl, against 64 cycles available. The grid of frame n is therefore complete before frame n+1 starts for every legal geometry and any vertical blanking, including none, as long as the splat reports row jl within 64 - 51 - R cycles of the last pair beat at the slicer.
+The grid is complete at most 3 (nx + 1) + 18 + Ls + R cycles after the splat reports row jl. Ls is the read latency of the splat's row slots (one cycle), and R counts the cycles in which the slicer reads the active grid within that window while temporal smoothing is on, because the builder gives way to those reads. The slicer reads only on pair beats, so R is zero at the end of a frame.
+
+The first pair beat of frame n+1 reaches the slicer at least W/4 + 1 cycles after the last pair beat of frame n, since the W/4 odd beats of line H-1 come in between. The tightest legal case is W = 256 with S = 32 and nx = 9, where the grid is complete 49 cycles after the splat reports row jl, against 65 cycles available. The grid of frame n is therefore complete before frame n+1 starts at the slicer, for every legal geometry and any vertical blanking including none, as long as the splat reports row jl within 16 cycles of the last pair beat at the slicer. The unit testbench runs every frame with that report 6 cycles after the last pair beat and the next frame start W/4 + 1 cycles after it.

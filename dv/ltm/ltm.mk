@@ -19,6 +19,7 @@ ltm-elab:
 	@echo "ltm-elab: no latch, loop, undriven or multiply driven net"
 
 -include dv/ltm/sim.mk
+-include $(wildcard dv/ltm/unit/*/unit.mk)
 -include dv/ltm/accuracy.mk
 -include formal/ltm/formal.mk
 -include formal/ltm/map.mk

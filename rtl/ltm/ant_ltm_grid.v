@@ -295,20 +295,32 @@ module ant_ltm_grid (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrive_valid_q <= {SPLAT_RD_LAT{1'b0}};
-      arrive_free_up_q <= {SPLAT_RD_LAT{1'b0}};
-      arrive_free_self_q <= {SPLAT_RD_LAT{1'b0}};
+      arrive_valid_q[0] <= 1'b0;
+      arrive_free_up_q[0] <= 1'b0;
+      arrive_free_self_q[0] <= 1'b0;
     end else begin
       arrive_valid_q[0] <= step_valid_q;
       arrive_free_up_q[0] <= step_free_up_q;
       arrive_free_self_q[0] <= step_free_self_q;
-      for (stage = 1; stage < SPLAT_RD_LAT; stage = stage + 1) begin
-        arrive_valid_q[stage] <= arrive_valid_q[stage-1];
-        arrive_free_up_q[stage] <= arrive_free_up_q[stage-1];
-        arrive_free_self_q[stage] <= arrive_free_self_q[stage-1];
-      end
     end
   end
+
+  genvar hop;
+  generate
+    for (hop = 1; hop < SPLAT_RD_LAT; hop = hop + 1) begin : g_arrive
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arrive_valid_q[hop] <= 1'b0;
+          arrive_free_up_q[hop] <= 1'b0;
+          arrive_free_self_q[hop] <= 1'b0;
+        end else begin
+          arrive_valid_q[hop] <= arrive_valid_q[hop-1];
+          arrive_free_up_q[hop] <= arrive_free_up_q[hop-1];
+          arrive_free_self_q[hop] <= arrive_free_self_q[hop-1];
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     arrive_left_edge_q[0] <= step_left_edge_q;
