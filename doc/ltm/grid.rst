@@ -42,6 +42,8 @@ The hardware reaches the exact quotient without a divider. The description below
 - The first quotient is q0 = (n >> 16) T(k), in parallel with t, and the estimate is qa = (((q0 >> 16) f) >> 17). It lies within one of floor(BS / BC).
 - The remainder r = BS - qa BC selects the result, Bn = qa - 1 + [2r >= -BC] + [2r >= BC] + [2r >= 3 BC], which equals the rounded quotient whenever the estimate is within one.
 
+The error terms of the estimate (truncated count and sum, the seed, the truncated Newton factor and the final shift) add up to less than one. The table generator (``ant_ltm_grid_recip_table.py --check``) also runs these steps in integers against the rounded quotient, for every count at 51 sums near the ends and the middle of its range and for 10^8 random pairs, and finds no difference.
+
 Temporal smoothing
 ~~~~~~~~~~~~~~~~~~
 

@@ -263,8 +263,7 @@ module ant_ltm_grid (
 
   always @(posedge clk) begin
     rd_col_q <= col_low;
-    rd_slots_q <= {slot_of_row_q[row_down], slot_of_row_q[row_q[1:0]],
-                   slot_of_row_q[row_up]};
+    rd_slots_q <= {slot_of_row_q[row_down], slot_of_row_q[row_q[1:0]], slot_of_row_q[row_up]};
     step_vertex_q <= step_vertex;
     step_left_edge_q <= (col_q == {{LTM_GX_W{1'b0}}, 1'b1});
     step_has_up_q <= (row_q != {(LTM_GY_W + 1) {1'b0}});
@@ -419,12 +418,12 @@ module ant_ltm_grid (
   end
 
   always @(posedge clk) begin
-    tag_row_q[0] <= step_row_q;
-    tag_col_q[0] <= step_vcol_q;
+    tag_row_q[0]  <= step_row_q;
+    tag_col_q[0]  <= step_vcol_q;
     tag_last_q[0] <= step_last_q;
     for (stage = 1; stage < VertexLat; stage = stage + 1) begin
-      tag_row_q[stage] <= tag_row_q[stage-1];
-      tag_col_q[stage] <= tag_col_q[stage-1];
+      tag_row_q[stage]  <= tag_row_q[stage-1];
+      tag_col_q[stage]  <= tag_col_q[stage-1];
       tag_last_q[stage] <= tag_last_q[stage-1];
     end
   end
@@ -450,7 +449,7 @@ module ant_ltm_grid (
   always @(posedge clk) begin
     slice_col_q <= ltm_slice_rd_col;
     slice_row_q <= ltm_slice_rd_row;
-    prev_q[0] <= prev_word;
+    prev_q[0]   <= prev_word;
     for (stage = 1; stage < PrevLat; stage = stage + 1) begin
       prev_q[stage] <= prev_q[stage-1];
     end
@@ -491,18 +490,18 @@ module ant_ltm_grid (
 
   always @(posedge clk) begin
     t1_last_q <= tag_last_q[VertexLat-1];
-    t1_row_q <= tag_row_q[VertexLat-1];
-    t1_col_q <= tag_col_q[VertexLat-1];
-    t1_new_q <= quotient;
+    t1_row_q  <= tag_row_q[VertexLat-1];
+    t1_col_q  <= tag_col_q[VertexLat-1];
+    t1_new_q  <= quotient;
     t1_prev_q <= prev_q[PrevLat-1];
     t2_last_q <= t1_last_q;
-    t2_row_q <= t1_row_q;
-    t2_col_q <= t1_col_q;
-    t2_new_q <= t1_new_q;
+    t2_row_q  <= t1_row_q;
+    t2_col_q  <= t1_col_q;
+    t2_new_q  <= t1_new_q;
     t2_prev_q <= t1_prev_q;
     wr_last_q <= t2_last_q;
-    wr_row_q <= t2_row_q;
-    wr_col_q <= t2_col_q;
+    wr_row_q  <= t2_row_q;
+    wr_col_q  <= t2_col_q;
   end
 
   generate
@@ -516,8 +515,11 @@ module ant_ltm_grid (
 
       assign diff = t1_diff_q[bin*(LTM_LOG_W+1)+:LTM_LOG_W+1];
       assign prod = $signed({1'b0, frame_rate}) * diff;
-      assign acc = $signed({2'b00, t2_prev_q[bin*LTM_LOG_W+:LTM_LOG_W], 8'h80}) +
-          $signed(t2_prod_q[bin*ProdW+:ProdW]);
+      assign acc = $signed(
+          {2'b00, t2_prev_q[bin*LTM_LOG_W+:LTM_LOG_W], 8'h80}
+      ) + $signed(
+          t2_prod_q[bin*ProdW+:ProdW]
+      );
 
       always @(posedge clk) begin
         t1_diff_q[bin*(LTM_LOG_W+1)+:LTM_LOG_W+1] <= {1'b0, quotient[bin*LTM_LOG_W+:LTM_LOG_W]} -

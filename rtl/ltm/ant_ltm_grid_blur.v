@@ -70,8 +70,8 @@ module ant_ltm_grid_blur (
       wire [LTM_ACC_W-1:0] mid;
       wire [LTM_ACC_W-1:0] down;
 
-      assign up = data_s1[bin*LTM_ACC_W+:LTM_ACC_W];
-      assign mid = data_s1[WordW+bin*LTM_ACC_W+:LTM_ACC_W];
+      assign up   = data_s1[bin*LTM_ACC_W+:LTM_ACC_W];
+      assign mid  = data_s1[WordW+bin*LTM_ACC_W+:LTM_ACC_W];
       assign down = data_s1[2*WordW+bin*LTM_ACC_W+:LTM_ACC_W];
 
       always @(posedge clk) begin
@@ -138,9 +138,9 @@ module ant_ltm_grid_blur (
       always @(posedge clk) begin
         if (valid_q[2]) begin
           sum_left_q[bin] <= sum_mid_q[bin];
-          sum_mid_q[bin] <= sum_i_s3[bin];
+          sum_mid_q[bin]  <= sum_i_s3[bin];
           cnt_left_q[bin] <= cnt_mid_q[bin];
-          cnt_mid_q[bin] <= cnt_i_s3[bin];
+          cnt_mid_q[bin]  <= cnt_i_s3[bin];
         end
         sum_s4[bin*LTM_BSUM_W+:LTM_BSUM_W] <= {2'b00, sum_left} + {1'b0, sum_mid_q[bin], 1'b0} +
             {2'b00, sum_i_s3[bin]};

@@ -193,8 +193,8 @@ module ant_ltm_grid_div (
   wire signed [RemW:0] twice_rem_s7;
   wire signed [RemW:0] cnt_s7_signed;
 
-  assign twice_rem_s7 = {rem_s7, 1'b0};
-  assign cnt_s7_signed = {{(RemW + 1 - CntW) {1'b0}}, cnt_s7};
+  assign twice_rem_s7   = {rem_s7, 1'b0};
+  assign cnt_s7_signed  = {{(RemW + 1 - CntW) {1'b0}}, cnt_s7};
   assign cnt3_s7_signed = {{(RemW - 1 - CntW) {1'b0}}, cnt3_s7};
 
   always @(posedge clk) begin

@@ -129,6 +129,6 @@ module ant_ltm_grid_mem (
 
   assign mem_upper = bank_rdata[{active_q, upper_odd_q}];
   assign mem_lower = bank_rdata[{active_q, !upper_odd_q}];
-  assign mem_prev = bank_rdata[{active_q, prev_odd_q}];
+  assign mem_prev  = bank_rdata[{active_q, prev_odd_q}];
 
 endmodule

@@ -1,7 +1,12 @@
 #!/usr/bin/env python3
-"""Writes rtl/include/ant_ltm_grid_recip.vh, the reciprocal seed table of the grid build."""
+"""Writes rtl/include/ant_ltm_grid_recip.vh, the reciprocal seed table of the grid build.
+
+With --check it runs the division steps of the grid build in integers instead and compares them
+with the rounded quotient for every count at the extreme sums and for random pairs.
+"""
 
 import pathlib
+import sys
 
 ENTRIES = 128
 OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "include" / "ant_ltm_grid_recip.vh"
@@ -10,6 +15,42 @@ OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "include" / "ant_ltm_grid
 def entry(index):
     # round(2^24 / (257 + 2k)), the reciprocal of the interval midpoint, in [2^15, 2^16)
     return (2**25 + 257 + 2 * index) // (514 + 4 * index)
+
+
+def divide(bs, bc, np):
+    table = np.array([entry(k) for k in range(ENTRIES)], dtype=np.int64)
+    shift = 18 - np.floor(np.log2(bc)).astype(np.int64)
+    m = bc << shift
+    n = bs << shift
+    seed = table[(m >> 11) & 127]
+    factor = (2**32 - (m >> 3) * seed) >> 16
+    qa = ((((n >> 16) * seed) >> 16) * factor) >> 17
+    r = bs - qa * bc
+    return qa - 1 + (2 * r >= -bc) + (2 * r >= bc) + (2 * r >= 3 * bc)
+
+
+def check():
+    import numpy as np
+
+    bc = np.arange(1, 2**19, dtype=np.int64)
+    cases = 0
+    mismatches = 0
+    sums = [8191 * bc]
+    for k in [0, 1, 2, 100, 1000, 4095, 4096, 8000, 8189, 8190]:
+        sums += [k * bc + (bc - 1) // 2 + d for d in (-1, 0, 1)]
+        sums += [k * bc + bc - d for d in (1, 2)]
+    rng = np.random.default_rng(7)
+    for _ in range(100):
+        counts = rng.integers(1, 2**19, 2**20)
+        randoms = np.minimum((rng.random(2**20) * (8191 * counts + 1)).astype(np.int64), 8191 * counts)
+        mismatches += int((divide(randoms, counts, np) != (2 * randoms + counts) // (2 * counts)).sum())
+        cases += counts.size
+    for bs in sums:
+        bs = np.clip(bs, 0, 8191 * bc)
+        mismatches += int((divide(bs, bc, np) != (2 * bs + bc) // (2 * bc)).sum())
+        cases += bc.size
+    print(f"{cases} pairs, {mismatches} differ from the rounded quotient")
+    return mismatches == 0
 
 
 def main():
@@ -29,4 +70,6 @@ def main():
 
 
 if __name__ == "__main__":
+    if "--check" in sys.argv:
+        sys.exit(0 if check() else 1)
     main()
