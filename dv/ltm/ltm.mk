@@ -18,6 +18,16 @@ ltm-elab:
 	$(YOSYS) -q -l $(BUILD)/ltm_elab/yosys.log -s syn/ltm/elab.ys
 	@echo "ltm-elab: no latch, loop, undriven or multiply driven net"
 
+# UNIT TESTBENCHES
+# The input unit and the grid builder have testbenches of their own.
+.PHONY: ltm-unit
+ltm-unit:
+	status=0; \
+	$(MAKE) --no-print-directory ltm-unit-in || status=1; \
+	$(MAKE) --no-print-directory ltm-unit-grid || status=1; \
+	exit $$status
+
+-include dv/ltm/regs.mk
 -include dv/ltm/sim.mk
 -include $(wildcard dv/ltm/unit/*/unit.mk)
 -include dv/ltm/accuracy.mk
