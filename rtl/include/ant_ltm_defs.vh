@@ -97,3 +97,29 @@ localparam integer LTM_EV_OUTSIDE_BEAT = 6;  // beat with no frame open
 localparam integer LTM_EV_GRID_DROP = 7;  // faulted frame's grid discarded
 localparam integer LTM_EV_N = 8;
 localparam integer LTM_CNT_REG_W = 16;
+
+// GUIDE AND SPLAT
+localparam integer LTM_GUIDE_LAT = 11;  // cycles from ltm_in_* to ltm_guide_*
+localparam integer LTM_SPLAT_WORD_W = LTM_BINS * LTM_ACC_W;  // one vertex of a row slot
+localparam integer LTM_SPLAT_RD_LAT = 1;  // cycles from ltm_grid_rd_en to ltm_splat_rd_data
+localparam integer LTM_SPLAT_RD_ROWS = 3;  // row slots per grid read, rows j-1, j and j+1
+
+// INPUT UNIT
+localparam integer LTM_IN_STATE_W = 2;
+localparam [LTM_IN_STATE_W-1:0] LTM_IN_NONE = 2'd0;  // no frame, after reset or a timeout
+localparam [LTM_IN_STATE_W-1:0] LTM_IN_OPEN = 2'd1;
+localparam [LTM_IN_STATE_W-1:0] LTM_IN_COMPLETE = 2'd2;  // line H-1 done, waiting for a start
+localparam integer LTM_IN_WORD_W = 2 * LTM_BEAT_W;  // pair buffer word, two beats
+localparam integer LTM_IN_WORDS = LTM_MAX_BEATS / 2;  // words per buffered line
+localparam integer LTM_IN_ADDR_W = 9;
+localparam integer LTM_IN_DEPTH = 4;  // beats between a credit and the pair buffer output
+localparam integer LTM_IN_OCC_W = 3;
+
+// GRID BUILD
+localparam integer LTM_GRID_RD_LAT = 2;  // cycles from ltm_slice_rd_en to ltm_grid_rd_upper/lower
+localparam integer LTM_GRID_SPLAT_ROWS = 3;  // row slots read together, rows j-1, j and j+1
+localparam integer LTM_GRID_KEY_W = 2 * LTM_X_W + LTM_S_SEL_W + LTM_LOG_W + LTM_BW_SEL_W;
+localparam integer LTM_BLUR_SUM_Y_W = LTM_SUM_W + 2;  // sum after the first [1 2 1] pass
+localparam integer LTM_BLUR_CNT_Y_W = LTM_CNT_W + 2;
+localparam integer LTM_BLUR_SUM_I_W = LTM_SUM_W + 4;  // after the second pass
+localparam integer LTM_BLUR_CNT_I_W = LTM_CNT_W + 4;
