@@ -49,6 +49,7 @@ class ant_ltm_model;
   bit even_repaired;
   bit [LTM_CARRY_W-1:0] even_carry;
   int odd_gain[];  // d of every quad of the line pair, signed Q7.8
+  int odd_gain_global[];  // the same with B = L
   int idle;
 
   function new();
@@ -104,6 +105,7 @@ class ant_ltm_model;
     line_buf = new[f.cfg.beats()];
     even_buf = new[f.cfg.beats()];
     odd_gain = new[f.cfg.beats() * 2];
+    odd_gain_global = new[f.cfg.beats() * 2];
   endfunction
 
   // INPUT
@@ -239,6 +241,7 @@ class ant_ltm_model;
     bit [LTM_BEAT_W-1:0] top = even_buf[b];
     bit [LTM_BEAT_W-1:0] bot = line_buf[b];
     bit [LTM_OUT_BEAT_W-1:0] out = '0;
+    bit [LTM_OUT_BEAT_W-1:0] out_global = '0;
     int k = line / 2;
     for (int q = 0; q < LTM_QUADS; q++) begin
       int pix[4];
@@ -259,22 +262,31 @@ class ant_ltm_model;
       odd_gain[j] = ant_ltm_math::log_gain(base, l, c.k, cur.curve);
       out[LTM_OUT_PIX_W*(2*q)+:LTM_OUT_PIX_W] = 12'(ant_ltm_math::out_pixel(odd_gain[j], pix[0]));
       out[LTM_OUT_PIX_W*(2*q+1)+:LTM_OUT_PIX_W] = 12'(ant_ltm_math::out_pixel(odd_gain[j], pix[1]));
+      odd_gain_global[j] = ant_ltm_math::log_gain(l, l, c.k, cur.curve);
+      for (int n = 0; n < 2; n++)
+      out_global[LTM_OUT_PIX_W*(2*q+n)+:LTM_OUT_PIX_W] =
+          12'(ant_ltm_math::out_pixel(odd_gain_global[j], pix[n]));
     end
-    emit(out, line - 1, b, even_carry, even_repaired);
+    emit(out, out_global, line - 1, b, even_carry, even_repaired);
   endfunction
 
   function void odd_beat(int b);
     bit [LTM_OUT_BEAT_W-1:0] out = '0;
-    for (int n = 0; n < LTM_LANES; n++)
-    out[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W] =
-        12'(ant_ltm_math::out_pixel(odd_gain[2*b+n/2], pixel(line_buf[b], n)));
-    emit(out, line, b, line_carry, line_repaired);
+    bit [LTM_OUT_BEAT_W-1:0] out_global = '0;
+    for (int n = 0; n < LTM_LANES; n++) begin
+      out[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W] =
+          12'(ant_ltm_math::out_pixel(odd_gain[2*b+n/2], pixel(line_buf[b], n)));
+      out_global[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W] =
+          12'(ant_ltm_math::out_pixel(odd_gain_global[2*b+n/2], pixel(line_buf[b], n)));
+    end
+    emit(out, out_global, line, b, line_carry, line_repaired);
   endfunction
 
-  function void emit(bit [LTM_OUT_BEAT_W-1:0] data, int y, int b, bit [LTM_CARRY_W-1:0] carry,
-                     bit repaired);
+  function void emit(bit [LTM_OUT_BEAT_W-1:0] data, bit [LTM_OUT_BEAT_W-1:0] global_data, int y,
+                     int b, bit [LTM_CARRY_W-1:0] carry, bit repaired);
     ant_ltm_beat o = new;
     o.data = data;
+    o.global_data = global_data;
     o.user = {repaired, carry, y == 0 && b == 0};
     o.last = b == cfg().beats() - 1;
     o.frame = cur.number;

@@ -62,6 +62,7 @@ endclass
 // OUTPUT BEAT
 class ant_ltm_beat;
   bit [LTM_OUT_BEAT_W-1:0] data;
+  bit [LTM_OUT_BEAT_W-1:0] global_data;  // the same beat with B = L, to tell failures apart
   bit [LTM_TUSER_OUT_W-1:0] user;
   bit last;
   int frame;  // frame number since the start of the test

@@ -58,6 +58,8 @@ class ant_ltm_env;
 
   // Scoreboard
   int received[int];  // beats received by frame number
+  int mismatches[int];  // beats that differ from the model, by frame number
+  int global_like;  // of those, beats equal to the model's beat with B = L
   int frames_checked;
   longint beats_checked;
   longint beats_lost_in_reset;
@@ -68,6 +70,7 @@ class ant_ltm_env;
 
   // Reset and watchdogs
   int since_release;
+  int reset_edges;  // edges seen in reset since power-on or the last assertion
   int resets;
   bit quiet;  // no stream activity, so timed registers are compared
   longint out_wait;  // ready cycles with a beat expected and none offered
@@ -95,6 +98,7 @@ class ant_ltm_env;
     sink = new(out_vif, sys, ant_ltm_rng::make(seed, 3));
     apb = new(apb_vif);
     void'($value$plusargs("PROGRESS_LIMIT=%d", progress_limit));
+    void'($value$plusargs("MAX_SHOWN=%d", ant_ltm_log::max_shown));
   endfunction
 
   function longint now();
@@ -116,10 +120,16 @@ class ant_ltm_env;
     forever begin
       @(posedge sys.clk);
       if (sys.rst_n !== 1'b1) begin
-        if (!in_reset) on_reset();
+        if (!in_reset) begin
+          on_reset();
+          reset_edges = 1;
+        end
         in_reset = 1;
         since_release = 0;
-        if (in_vif.tready !== 1'b0 || out_vif.tvalid !== 1'b0 || apb_vif.pready !== 1'b0)
+        // At power-on a flop whose random initial reset level is already low sees no edge
+        // until the first clock, so the ports are checked from the second edge in reset.
+        if (reset_edges++ > 0 &&
+            (in_vif.tready !== 1'b0 || out_vif.tvalid !== 1'b0 || apb_vif.pready !== 1'b0))
           ant_ltm_log::error($sformatf(
                              "in reset: s_axis_tready %b, m_axis_tvalid %b, pready %b, expected 0",
                              in_vif.tready, out_vif.tvalid, apb_vif.pready));
@@ -200,9 +210,15 @@ class ant_ltm_env;
     end
     e = model.out_q.pop_front();
     if (check_rising) rising(out_vif.tdata, e.index == 0);
-    if (out_vif.tdata !== e.data || out_vif.tuser !== e.user || out_vif.tlast !== e.last)
-      ant_ltm_log::error($sformatf("output %012h user %03h last %0d, model %s", out_vif.tdata,
-                                   out_vif.tuser, out_vif.tlast, e.show()));
+    if (out_vif.tdata !== e.data || out_vif.tuser !== e.user || out_vif.tlast !== e.last) begin
+      bit as_global = out_vif.tdata === e.global_data && e.global_data != e.data;
+      ant_ltm_log::error($sformatf("output %012h user %03h last %0d, model %s%s", out_vif.tdata,
+                                   out_vif.tuser, out_vif.tlast, e.show(),
+                                   as_global ? " (the block's data is that of B = L)" : ""));
+      if (!mismatches.exists(e.frame)) mismatches[e.frame] = 0;
+      mismatches[e.frame]++;
+      if (as_global) global_like++;
+    end
     beats_checked++;
     if (!received.exists(e.frame)) received[e.frame] = 0;
     received[e.frame]++;
@@ -338,18 +354,18 @@ class ant_ltm_env;
     wait_cycles(4);
     apb.read(LTM_REG_STATUS, v);
     if (v !== model.csr.status())
-      ant_ltm_log::error($sformatf("STATUS %08h, model %08h", v, model.csr.status()));
+      ant_ltm_log::error_always($sformatf("STATUS %08h, model %08h", v, model.csr.status()));
     apb.read(LTM_REG_IRQ_STATUS, v);
     if (v !== 32'(model.csr.irq_status))
-      ant_ltm_log::error($sformatf("IRQ_STATUS %08h, model %08h", v, model.csr.irq_status));
+      ant_ltm_log::error_always($sformatf("IRQ_STATUS %08h, model %08h", v, model.csr.irq_status));
     for (int i = 1; i < LTM_EV_N; i++) begin
       apb.read(LTM_REG_CNT_BASE + 12'(4 * i), v);
       if (v !== 32'(model.csr.cnt[i]))
-        ant_ltm_log::error($sformatf("CNT[%0d] %0d, model %0d", i, v, model.csr.cnt[i]));
+        ant_ltm_log::error_always($sformatf("CNT[%0d] %0d, model %0d", i, v, model.csr.cnt[i]));
       else if (v != 0) ant_ltm_log::info($sformatf("CNT[%0d] %0d as the model", i, v));
     end
     if (apb_vif.irq !== model.csr.irq())
-      ant_ltm_log::error($sformatf("irq %b, model %b", apb_vif.irq, model.csr.irq()));
+      ant_ltm_log::error_always($sformatf("irq %b, model %b", apb_vif.irq, model.csr.irq()));
   endtask
 
   task finish();
@@ -373,6 +389,12 @@ class ant_ltm_env;
                                 model.csr.raised[0], model.csr.raised[1], model.csr.raised[2],
                                 model.csr.raised[3], model.csr.raised[4], model.csr.raised[5],
                                 model.csr.raised[6], model.csr.raised[7]));
+    foreach (mismatches[f])
+      ant_ltm_log::info($sformatf("frame %0d: %0d of %0d beats differ from the model", f,
+                                  mismatches[f], received[f]));
+    if (global_like > 0)
+      ant_ltm_log::info($sformatf("%0d differing beats equal the model's beat with B = L",
+                                  global_like));
     if (frames_checked == 0) ant_ltm_log::error("no output frame was checked");
     if (ant_ltm_log::errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else

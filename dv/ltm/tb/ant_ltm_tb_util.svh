@@ -57,6 +57,13 @@ class ant_ltm_log;
     end
   endfunction
 
+  // Shown whatever the count, for end-of-test checks
+  static function void error_always(string msg);
+    errors++;
+    if (first_error == "") first_error = msg;
+    $display("[%0t] ERROR: %s", $time, msg);
+  endfunction
+
   static function void info(string msg);
     $display("[%0t] %s", $time, msg);
   endfunction
