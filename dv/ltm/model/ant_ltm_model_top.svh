@@ -139,11 +139,12 @@ class ant_ltm_model;
     end
     put_beat(data);
     if (beat == cfg().beats()) begin
-      // Line H-1 ends at its last beat, and what follows it up to TLAST is extra.
-      if (!last && line != cfg().height - 1) begin
+      // A missing TLAST on the last beat makes the line long. Line H-1 still ends there, and
+      // what follows it up to TLAST is extra.
+      if (!last) begin
         csr.raise(LTM_EV_LONG_LINE);
         line_repaired = 1;
-        dropping = 1;
+        dropping = line != cfg().height - 1;
       end
       finish_line();
       if (!dropping) next_line();

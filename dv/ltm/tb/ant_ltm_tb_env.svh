@@ -211,7 +211,8 @@ class ant_ltm_env;
     e = model.out_q.pop_front();
     if (check_rising) rising(out_vif.tdata, e.index == 0);
     if (out_vif.tdata !== e.data || out_vif.tuser !== e.user || out_vif.tlast !== e.last) begin
-      bit as_global = out_vif.tdata === e.global_data && e.global_data != e.data;
+      bit as_global = out_vif.tdata === e.global_data && e.global_data != e.data &&
+          out_vif.tuser === e.user && out_vif.tlast === e.last;
       ant_ltm_log::error($sformatf("output %012h user %03h last %0d, model %s%s", out_vif.tdata,
                                    out_vif.tuser, out_vif.tlast, e.show(),
                                    as_global ? " (the block's data is that of B = L)" : ""));

@@ -73,7 +73,7 @@ class test_ltm_fault_long extends ant_ltm_fault_test;
 
   virtual function void check();
     super.check();
-    expect_count(LTM_EV_LONG_LINE, 3);
+    expect_count(LTM_EV_LONG_LINE, 4);
     expect_count(LTM_EV_EXTRA_BEAT, 5);
   endfunction
 endclass
