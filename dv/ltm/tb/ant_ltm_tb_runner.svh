@@ -42,6 +42,7 @@ class ant_ltm_runner;
       "ltm_fault_gaps": begin test_ltm_fault_gaps x = new(env); t = x; end
       "ltm_random_faults": begin test_ltm_random_faults x = new(env); t = x; end
       "ltm_global_ramp": begin test_ltm_global_ramp x = new(env); t = x; end
+      "ltm_limits": begin test_ltm_limits x = new(env); t = x; end
       "ltm_reset_stall": begin test_ltm_reset_stall x = new(env); t = x; end
       default: begin
         $display("TEST FAILED %s: no such test", name);

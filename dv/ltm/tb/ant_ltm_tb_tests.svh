@@ -428,3 +428,42 @@ class test_ltm_global_ramp extends ant_ltm_test;
     ant_ltm_log::info($sformatf("%0d ramp pixels non-decreasing", env.rising_pixels));
   endtask
 endclass
+
+// SETTINGS AT THEIR LIMITS
+// Geometry stays, so the grid passes from frame to frame while detail gain, rate, luma
+// coefficients and CFA change at every frame start.
+class test_ltm_limits extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    int ks[6] = '{300, 0, 256, 1, 511, 64};
+    int rates[6] = '{0, 300, 256, 1, 255, 0};
+    int coefs[6][3] = '{'{511, 511, 511}, '{0, 0, 0}, '{256, 0, 0}, '{0, 256, 0}, '{0, 0, 256},
+                        '{77, 150, 29}};
+    setup.bw_sel = 3;
+    setup.lfloor = 1000;
+    env.configure(setup);
+    for (int i = 0; i < 6; i++) begin
+      ant_ltm_frame_spec f = next_frame();
+      f.frame_gap = 20;
+      env.stream.add_frame(f);
+    end
+    for (int i = 0; i < 6; i++) begin
+      env.wait_frame_line(i, 4);
+      setup.k = ks[i];
+      setup.rate = rates[i];
+      setup.cr = coefs[i][0];
+      setup.cg = coefs[i][1];
+      setup.cb = coefs[i][2];
+      setup.cfa = i % 4;
+      if (i < 5) env.configure(setup);
+    end
+    env.drain();
+    foreach (env.model.frames[i])
+    ant_ltm_log::info($sformatf("frame %0d: %s, grid %s", i, env.model.frames[i].cfg.show(),
+                                env.model.frames[i].active != null ? "valid" : "none"));
+    expect_grid_frames(5);
+  endtask
+endclass
