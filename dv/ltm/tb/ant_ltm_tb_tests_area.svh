@@ -50,7 +50,8 @@ class ant_ltm_geometry_monitor;
       fail($sformatf("frame %0d line %0d beat %0d: TLAST %0d with W = %0d", frame, line, beat,
                      env.out_vif.tlast, c.width));
     if (keep) begin
-      while (pixels.size() <= frame) pixels.push_back({});
+      int none[$];
+      while (pixels.size() <= frame) pixels.push_back(none);
       for (int n = 0; n < LTM_LANES; n++)
       pixels[frame].push_back(int'(env.out_vif.tdata[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W]));
     end

@@ -1,0 +1,178 @@
+####################################
+Local tone mapper verification plan
+####################################
+
+We verify ``ant_ltm_top`` at its ports against one transaction-level model written in SystemVerilog classes from the specification (the interface, register, guide, grid build and map sections). The model and the tests were written without reading the RTL. Where the two disagree, the specification decides which one is fixed. A float64 implementation of the same algorithm in Python holds the model to the accuracy targets, and SymbiYosys proves the input unit's geometry and the output FIFO's credit bound.
+
+Model
+=====
+
+The model (``dv/ltm/model``, package ``ant_ltm_model_pkg``) follows the block beat by beat, not cycle by cycle. It is fed every accepted input beat, every cycle that counts toward the frame timeout and every APB access, and it predicts each output beat in order, the registers, the counters and the interrupt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Contents
+   * - ``ant_ltm_model``
+     - Frame handling and repair, line pairs, pair and odd beats, grid ownership at each frame open
+   * - ``ant_ltm_model_csr``
+     - Working and committed sets, the legality check of a commit, shadow banks, curve banks, events, counters and interrupt
+   * - ``ant_ltm_math``
+     - Luma, the log2 table and interpolation, nearest-vertex splat, curve and detail, the 2^x table
+   * - ``ant_ltm_splat``, ``ant_ltm_build``, ``ant_ltm_grid``
+     - Exact sums and counts, the three [1 2 1] passes, the rounded quotient, empty vertices, temporal smoothing and the trilinear slice
+
+The model takes the rounded quotient directly. ``ant_ltm_build_check`` runs the reciprocal table and Newton step of the grid build section on 400,000 quotients and checks that they equal it (test ``ltm_model_arith``).
+
+Testbench
+=========
+
+The testbench (``dv/ltm/tb``) is plain classes run in Verilator, with every bound checker of ``dv/ltm/checkers`` compiled in and assertions on.
+
+- ``ant_ltm_stream`` plays frames on ``s_axis`` with gaps, short, long, cut and timed-out lines, extra beats after line H-1 and beats outside a frame.
+- ``ant_ltm_sink`` drives ``m_axis_tready`` always high, at random per cycle, or high with long stalls.
+- ``ant_ltm_apb`` runs APB accesses, and can start one in the first cycle after a reset.
+- ``ant_ltm_env`` samples every port at each edge, feeds the model only what the block took, compares every output beat and APB read with it, and checks that the ports are quiet in reset and in the first cycle after it. Watchdogs end a run with no output progress, an input stuck not ready with the output ready, or an APB access without ``pready``.
+- ``ant_ltm_geometry_monitor`` counts the lines and beats of every output frame from the ports alone against the W and H the frame opened with, checks the frame-start bit and TLAST, and keeps the output pixels for tests that look at them.
+
+Every test runs from random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``), so the RAMs start with random contents. A run is reproduced by its test name and seed.
+
+Tests
+=====
+
+``make ltm-test`` runs the list ``dv/ltm/tests/tests.txt`` and the lists ``dv/ltm/tests/area_*.txt``. Tests that fail for a reason that is known stand in ``dv/ltm/tests/known_failing.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it shows
+   * - ``ltm_model_arith``
+     - The reciprocal table and Newton step equal the rounded quotient.
+   * - ``ltm_apb_regs``
+     - Reset values, field masks, PSLVERR cases, refused commits, W1C and counter clearing.
+   * - ``ltm_clean_global``, ``ltm_clean_local``
+     - Clean frames in each mode, bit for bit.
+   * - ``ltm_temporal``
+     - A moving scene with temporal smoothing in every frame after the first.
+   * - ``ltm_backpressure``
+     - Random output back-pressure and input gaps, nothing lost or duplicated.
+   * - ``ltm_b2b_change``, ``ltm_area_lr1``
+     - LR1. Back-to-back frames with zero vertical blanking under output stalls, each frame committed while the one before it streams, changing W (down and up), H, S, CFA phase, curve bank and Lfloor. ``ltm_area_lr1`` changes one setting per frame and checks that a W, H, S or Lfloor change leaves no valid grid while a CFA or bank change keeps the previous frame's grid.
+   * - ``ltm_long_stall``, ``ltm_area_lr2``
+     - LR2. Output stalls of 2,000 to 5,500 cycles at the first, an odd, the second last and the last line against a timeout of 300 or 500 cycles, vertical blanking of ten timeouts, and no TIMEOUT. ``ltm_area_lr2`` then sends one whole extra line after line H-1 and checks that this frame's grid is never applied and the grid before it stays.
+   * - ``ltm_reset_mid_frame``, ``ltm_area_lr3``
+     - LR3. A reset inside a line while the splat holds open vertex rows, then two clean frames, the second applying the first one's grid and matching the model.
+   * - ``ltm_sizes``, ``ltm_area_lr4``
+     - LR4. Widths and heights that are not multiples of S on both axes at every S, with the last quad row in the lower and the upper half of its cell, and 63 vertices across at S = 32, each applying its own grid in the next frame.
+   * - ``ltm_area_lr5``
+     - LR5. A noise-free ramp of flat quads, 3,840 wide, in global mode with the reset curve and the curve L/2 + 2, dense at 2^19.5. Every quad is flat at the output and no quad is below the one before it.
+   * - ``ltm_throughput_4k``
+     - W = 3840 with back-to-back lines and the output always ready, ``s_axis_tready`` never low.
+   * - ``ltm_reset_stall``, ``ltm_area_reset_apb``
+     - Reset under an output stall or under traffic. In ``ltm_area_reset_apb`` the stream keeps offering beats through the reset, a write starts in the first cycle after the release and is read back, and the interrupted frame's tail arrives as beats outside a frame.
+   * - ``ltm_fault_*``, ``ltm_area_fault_*``
+     - One test per fault of the error table (short, long, cut, timeout, extra, outside). The faulted frame follows two clean frames under random back-pressure. Every output frame has its declared size, the output matches the model, the frame after the fault keeps the last clean grid, the next one applies its own again, GRID_DROP is counted once, and the watchdogs show nothing hangs.
+   * - ``ltm_fault_gaps``, ``ltm_random_faults``
+     - Random input gaps and random faults over ten frames.
+   * - ``ltm_area_random_start``
+     - Settings drawn per seed (size, S, Bw, CFA, Lfloor, k, rate, mode, back-pressure) right after reset from random initial state.
+   * - ``ltm_scene_file``
+     - Runs a scene file of the accuracy scripts through the block (``+SCENE=``), bit for bit against the model. It runs from ``make ltm-accuracy``.
+
+Cover points
+============
+
+``dv/ltm/checkers/ant_ltm_cover_checker.sv`` is bound to ``ant_ltm_top``. It reads the ports and four sideband strobes of the top (``ltm_in_open``, ``ltm_in_frame_open``, ``ltm_in_ev``, ``ltm_grid_valid`` and ``ltm_grid_drop``), and follows the committed CTRL, FRAME_SIZE, FRAME_TIMEOUT and LFLOOR by watching APB writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Hit when
+   * - ``cover_lr1_zero_blanking``
+     - a frame start is taken in the cycle after a line's last beat, with the output stalled
+   * - ``cover_lr1_width`` to ``cover_lr1_lfloor``
+     - a frame opens with another W, H, S, CFA, curve bank or Lfloor than the frame before it, while that frame is still leaving
+   * - ``cover_lr2_stall_over_timeout``
+     - the output stalls for longer than the frame timeout while a frame is open
+   * - ``cover_lr2_blanking_over_timeout``
+     - a frame starts after more idle cycles than the timeout with no frame open
+   * - ``cover_lr2_extra_line_end``, ``cover_lr2_extra_then_drop``
+     - an extra beat carries TLAST, and GRID_DROP follows extra beats
+   * - ``cover_lr3_reset_in_frame``, ``cover_lr3_grid_after_reset``
+     - reset is asserted while a frame is open, and the second frame after a reset has a valid grid
+   * - ``cover_apb_after_reset``, ``cover_stream_after_reset``
+     - an APB access or an input beat is offered within three cycles of the reset release
+   * - ``cover_lr4_s32``, ``cover_lr4_s64``, ``cover_lr4_s128``
+     - a frame opens whose W and H are both not multiples of its S
+   * - ``cover_lr5_global_full_width``
+     - a frame opens in global mode at W = 3840
+   * - ``cover_fault_*``, ``cover_grid_drop``
+     - each input fault event, and GRID_DROP
+   * - ``cover_grid_back_after_drop``
+     - the second frame after a GRID_DROP has a valid grid
+
+Accuracy against float64
+========================
+
+``make ltm-accuracy`` builds ``dv/ltm/accuracy/ant_ltm_harness.sv``, which runs the class model alone on a scene file and writes L and B of every quad and every output pixel. ``dv/ltm/accuracy/ltm_accuracy.py`` generates the scenes (``ltm_scenes.py``), runs the harness, computes the same frames in float64 (``ltm_float.py``) and then runs every scene through the RTL testbench (``ltm_scene_file``). ``make ltm-accuracy-model`` does the same without the RTL runs. Each check prints its pass and fail counts, and the target fails on any miss and on any scene that cannot run.
+
+The float64 algorithm takes the luma as the specification defines it, which is an exact integer, and then uses exact log2, the nearest-vertex splat with bins from the float L, the three [1 2 1] passes, the exact quotient, the empty-vertex value, temporal smoothing with r / 256, trilinear interpolation with bins clamped to 0 to 15, the linearly interpolated curve, the detail gain k / 64 and exact 2^x with rounding to nearest. Grid ownership follows the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Scene
+     - Contents
+   * - ``hdr_s64``, ``hdr_s32_curve``, ``hdr_s128_detail``
+     - Four or three frames of a 13-stop gradient, an edge 8 stops high that moves 3 pixels a frame, a dark and a bright patch and a full-range ramp, with shot and read noise and colour gains, local mode. The settings vary S, Bw, Lfloor, CFA phase, luma coefficients, k up to 4, the rate and the curve.
+   * - ``dark_random``
+     - Noisy codes below 64, then pixels log-uniform over 20 stops with 2% zeros
+   * - ``global_hdr``
+     - The HDR and random frames in global mode
+   * - ``ramp_global``
+     - 61,440 flat quads at 3840 x 64, non-decreasing from code 0 to full scale, dense at 2^19.5, with the reset curve, L/2 + 2, a random rising curve and an S-curve
+   * - ``halo_s32`` to ``halo_s128``
+     - Two flat regions 10 and 18 stops, with colour gains, an edge across or down at a position that is not a multiple of S, three frames in local mode
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Check
+     - Bound
+     - Result (seed 7)
+   * - L against float64
+     - 1/256 stop
+     - 1,494,016 quads, worst 0.544/256 stop
+   * - Output against float64
+     - 2% or one code, whichever is larger
+     - 5,976,063 of 5,976,064 pixels. One pixel of ``hdr_s128_detail`` (k = 4) is 96 against 94.0, 2.13%.
+   * - Global ramp
+     - non-decreasing
+     - 245,756 steps, 4,791 rises, no fall
+   * - Halo
+     - 5% beyond S from the edge
+     - 1,064,960 pixels, worst deviation 0.0%
+
+At k = 4 the detail term multiplies the error of L by five, so the L error of the specification (up to 0.55/256 stop), the 1/512 stop rounding of the grid and the rounding of the output code add up to just over 2% on one noisy quad. The target is not met there and the check fails. B differs from float64 by up to 11.5/256 stop where a quad's fixed-point and float64 L fall into different bins of a sparse vertex, which the blur does not hide.
+
+Formal
+======
+
+The input unit's repaired geometry, frame timeout bound and progress, and the output FIFO's credit bound are proved with SymbiYosys at small sizes (``formal/ltm``). The properties are written alongside as concurrent SVA in the units' checkers and run in every simulation.
+
+Not covered
+===========
+
+- The RTL runs of ``ltm-accuracy`` and the tests of ``area_ltm.txt`` depend on the whole RTL. Their results against the finished block are recorded in the known-issues list, not here.
+- Cover points are written as ``cover property`` and are counted only by a build with ``--coverage-user``. ``make ltm-test`` does not report them.
+- Frames above 640 x 256 run only in ``ltm_throughput_4k``, ``ltm_area_lr5``, ``ltm_area_lr4`` (1968 wide) and the accuracy ramp. No test runs 2160 lines.
+- The halo scenes are noise-free. The halo bound on noisy scenes and on edges of less than 8 stops is not checked.
+- A curve table write to the bank a frame is using, and its one-cycle order against a read, is not tested.
