@@ -60,8 +60,8 @@ module ant_ltm_harness;
   function automatic void read_curve();
     int bank = next_int("curve bank");
     for (int i = 0; i < LTM_CURVE_N; i++)
-    write_reg(12'(bank ? LTM_REG_CURVE1_BASE : LTM_REG_CURVE0_BASE) + 12'(4 * i),
-              32'(next_int("curve entry")));
+    write_reg(12'(bank ? LTM_REG_CURVE1_BASE : LTM_REG_CURVE0_BASE) + 12'(4 * i), 32'(next_int(
+              "curve entry")));
   endfunction
 
   // ONE FRAME
@@ -79,7 +79,8 @@ module ant_ltm_harness;
 
     foreach (pix[i]) begin
       pix[i] = next_int("pixel");
-      if (pix[i] < 0 || pix[i] >= (1 << LTM_PIX_W)) $fatal(1, "%s: pixel %0d out of range", in_name, i);
+      if (pix[i] < 0 || pix[i] >= (1 << LTM_PIX_W))
+        $fatal(1, "%s: pixel %0d out of range", in_name, i);
     end
 
     // Stream
@@ -117,8 +118,10 @@ module ant_ltm_harness;
       for (int b = 0; b < width / LTM_LANES; b++) begin
         if (model.out_q.size() == 0) $fatal(1, "%s: frame %0d line %0d short", in_name, number, y);
         beat = model.out_q.pop_front();
-        if (beat.line != y || beat.index != b) $fatal(1, "%s: beat out of order: %s", in_name, beat.show());
-        for (int n = 0; n < LTM_LANES; n++) lanes[n] = int'(beat.data[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W]);
+        if (beat.line != y || beat.index != b)
+          $fatal(1, "%s: beat out of order: %s", in_name, beat.show());
+        for (int n = 0; n < LTM_LANES; n++)
+        lanes[n] = int'(beat.data[LTM_OUT_PIX_W*n+:LTM_OUT_PIX_W]);
         $fwrite(out_file, " %0d %0d %0d %0d", lanes[0], lanes[1], lanes[2], lanes[3]);
       end
       $fwrite(out_file, "\n");
@@ -135,12 +138,14 @@ module ant_ltm_harness;
     if (in_file == 0) $fatal(1, "cannot read %s", in_name);
     out_file = $fopen(out_name, "w");
     if (out_file == 0) $fatal(1, "cannot write %s", out_name);
-    model = new;
+    model  = new;
     frames = 0;
 
-    while ($fscanf(in_file, "%s", word) == 1) begin
+    while ($fscanf(
+        in_file, "%s", word
+    ) == 1) begin
       case (word)
-        "cfg": read_cfg();
+        "cfg":   read_cfg();
         "curve": read_curve();
         "frame": begin
           run_frame(frames);

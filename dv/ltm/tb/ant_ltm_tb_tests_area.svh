@@ -47,8 +47,14 @@ class ant_ltm_geometry_monitor;
     if (sof != (line == 0 && beat == 0))
       fail($sformatf("frame %0d line %0d beat %0d: frame start bit %0d", frame, line, beat, sof));
     if (env.out_vif.tlast !== (beat == c.beats() - 1))
-      fail($sformatf("frame %0d line %0d beat %0d: TLAST %0d with W = %0d", frame, line, beat,
-                     env.out_vif.tlast, c.width));
+      fail($sformatf(
+           "frame %0d line %0d beat %0d: TLAST %0d with W = %0d",
+           frame,
+           line,
+           beat,
+           env.out_vif.tlast,
+           c.width
+           ));
     if (keep) begin
       int none[$];
       while (pixels.size() <= frame) pixels.push_back(none);
@@ -145,7 +151,9 @@ class test_ltm_scene_file extends ant_ltm_area_test;
       return;
     end
     setup.fto = 0;
-    while ($fscanf(fd, "%s", word) == 1) begin
+    while ($fscanf(
+        fd, "%s", word
+    ) == 1) begin
       case (word)
         "cfg": begin
           int v[13];
@@ -266,15 +274,16 @@ class test_ltm_area_lr1 extends ant_ltm_area_test;
     geometry.check_done(seq.size());
     for (int i = 1; i < seq.size(); i++) begin
       ant_ltm_setup want = seq[i];
-      ant_ltm_cfg c = (i < env.model.frames.size()) ? env.model.frames[i].cfg : null;
+      ant_ltm_cfg   c = (i < env.model.frames.size()) ? env.model.frames[i].cfg : null;
       if (c == null || c.width != want.width || c.height != want.height ||
           c.s_sel != want.s_sel || c.cfa != want.cfa || c.curve_bank != want.curve_bank ||
           c.lfloor != want.lfloor) begin
         ant_ltm_log::error($sformatf("frame %0d did not open with its own settings", i));
         continue;
       end
-      expect_grid(i, keeps[i] ? built(i - 1) : null,
-                  keeps[i] ? "grid of the frame before not applied" : "a grid of other geometry applied");
+      expect_grid(
+          i, keeps[i] ? built(i - 1) : null,
+          keeps[i] ? "grid of the frame before not applied" : "a grid of other geometry applied");
     end
     expect_count(LTM_EV_FRAME_DONE, seq.size());
     expect_count(LTM_EV_GRID_DROP, 0);
@@ -300,17 +309,17 @@ class test_ltm_area_lr2 extends ant_ltm_area_test;
       f.frame_gap = 10 * setup.fto;
       if (i == 2) begin
         f.extra_beats = setup.width / 4;  // one whole extra line with TLAST
-        f.extra_last = 1;
+        f.extra_last  = 1;
       end
       env.stream.add_frame(f);
     end
     send_frames(2, 10 * setup.fto);
     for (int n = 0; n < 2; n++)
-    foreach (stall_lines[i]) begin
-      env.wait_frame_line(n, stall_lines[i]);
-      env.sink.stall(2000 + 1000 * i);
-      env.wait_cycles(50);
-    end
+      foreach (stall_lines[i]) begin
+        env.wait_frame_line(n, stall_lines[i]);
+        env.sink.stall(2000 + 1000 * i);
+        env.wait_cycles(50);
+      end
     env.drain();
 
     geometry.check_done(5);
@@ -321,8 +330,9 @@ class test_ltm_area_lr2 extends ant_ltm_area_test;
     expect_grid(2, built(1), "grid of frame 1 not applied");
     expect_grid(3, built(1), "frame 3 does not keep the grid of frame 1 after the extra line");
     expect_grid(4, built(3), "grid of frame 3 not applied");
-    ant_ltm_log::info($sformatf("output held off %0d cycles against a timeout of %0d",
-                                env.sink.stall_cycles, setup.fto));
+    ant_ltm_log::info(
+        $sformatf(
+        "output held off %0d cycles against a timeout of %0d", env.sink.stall_cycles, setup.fto));
   endtask
 endclass
 
@@ -337,7 +347,7 @@ class test_ltm_area_lr3 extends ant_ltm_area_test;
   virtual task body();
     bit [31:0] v;
     int first;
-    setup.s_sel = 0;
+    setup.s_sel  = 0;
     setup.height = 160;
     env.configure(setup);
     send_frames(2);
@@ -353,11 +363,12 @@ class test_ltm_area_lr3 extends ant_ltm_area_test;
     send_frames(2, 20);
     env.drain();
     if (env.model.frames.size() != first + 2)
-      ant_ltm_log::error($sformatf("%0d frames after the reset, expected 2",
-                                   env.model.frames.size() - first));
+      ant_ltm_log::error(
+          $sformatf("%0d frames after the reset, expected 2", env.model.frames.size() - first));
     else begin
       expect_grid(first, null, "first frame after reset has a grid");
-      expect_grid(first + 1, built(first), "second frame after reset does not apply the first one's grid");
+      expect_grid(first + 1, built(first),
+                  "second frame after reset does not apply the first one's grid");
     end
     if (geometry.frames_done < 3) ant_ltm_log::error("fewer than three whole output frames");
   endtask
@@ -423,13 +434,17 @@ class test_ltm_area_lr4 extends ant_ltm_area_test;
     env.drain();
     geometry.check_done(frames);
     for (int i = 0; i < 7; i++) begin
-      expect_grid(first[i] + 1, built(first[i]),
-                  $sformatf("%0dx%0d at S = %0d: grid not applied", widths[i], heights[i],
-                            32 << sels[i]));
+      expect_grid(first[i] + 1, built(first[i]), $sformatf(
+                  "%0dx%0d at S = %0d: grid not applied", widths[i], heights[i], 32 << sels[i]));
       if (first[i] + 1 < env.model.frames.size())
-        ant_ltm_log::info($sformatf("%0dx%0d S = %0d: %0d x %0d vertices", widths[i], heights[i],
-                                    32 << sels[i], env.model.frames[first[i]].cfg.vertices_x(),
-                                    env.model.frames[first[i]].cfg.vertices_y()));
+        ant_ltm_log::info($sformatf(
+                          "%0dx%0d S = %0d: %0d x %0d vertices",
+                          widths[i],
+                          heights[i],
+                          32 << sels[i],
+                          env.model.frames[first[i]].cfg.vertices_x(),
+                          env.model.frames[first[i]].cfg.vertices_y()
+                          ));
     end
   endtask
 endclass
@@ -464,7 +479,7 @@ class test_ltm_area_lr5 extends ant_ltm_area_test;
     setup.height = 64;
     n = setup.width / 2 * setup.height / 2;
     for (int q = 1; q < n; q++)
-    if (level(q, n) < level(q - 1, n)) ant_ltm_log::error("test ramp is not monotonic");
+      if (level(q, n) < level(q - 1, n)) ant_ltm_log::error("test ramp is not monotonic");
     for (int i = 0; i < LTM_CURVE_N; i++) curve[i] = 32 * i + 512;
     env.write_curve(1, curve);
     geometry.keep = 1;
@@ -489,21 +504,27 @@ class test_ltm_area_lr5 extends ant_ltm_area_test;
       for (int k = 0; k < setup.height / 2; k++)
       for (int j = 0; j < setup.width / 2; j++) begin
         int top = geometry.pixels[f][2*k*setup.width+2*j];
-        int quad[4] = '{top, geometry.pixels[f][2*k*setup.width+2*j+1],
-                        geometry.pixels[f][(2*k+1)*setup.width+2*j],
-                        geometry.pixels[f][(2*k+1)*setup.width+2*j+1]};
+        int quad[4] = '{
+            top,
+            geometry.pixels[f][2*k*setup.width+2*j+1],
+            geometry.pixels[f][(2*k+1)*setup.width+2*j],
+            geometry.pixels[f][(2*k+1)*setup.width+2*j+1]
+        };
         foreach (quad[i])
-        if (quad[i] != top) ant_ltm_log::error($sformatf("frame %0d quad (%0d, %0d) not flat", f, j, k));
+        if (quad[i] != top)
+          ant_ltm_log::error($sformatf("frame %0d quad (%0d, %0d) not flat", f, j, k));
         if (top < prev) begin
           falls++;
           if (falls < 5)
-            ant_ltm_log::error($sformatf("frame %0d: output falls from %0d to %0d at quad (%0d, %0d)",
-                                         f, prev, top, j, k));
+            ant_ltm_log::error(
+                $sformatf(
+                "frame %0d: output falls from %0d to %0d at quad (%0d, %0d)", f, prev, top, j, k));
         end else if (top > prev) rises++;
         prev = top;
       end
     end
-    ant_ltm_log::info($sformatf("global ramp: %0d quads, %0d rises, %0d falls", 2 * n, rises, falls));
+    ant_ltm_log::info($sformatf("global ramp: %0d quads, %0d rises, %0d falls", 2 * n, rises, falls
+                      ));
   endtask
 endclass
 
@@ -533,14 +554,14 @@ class ant_ltm_area_fault extends ant_ltm_area_test;
     f.frame_gap = 20;
     case (kind)
       "short": f.short_lines[line] = env.rng.range(1, setup.width / 4 - 1);
-      "long": f.long_lines[line] = env.rng.range(1, 40);
+      "long":  f.long_lines[line] = env.rng.range(1, 40);
       "cut": begin
-        f.cut_line = line;
+        f.cut_line  = line;
         f.cut_beats = env.rng.range(0, setup.width / 4 - 1);
         f.frame_gap = 0;
       end
       "timeout", "outside": begin
-        f.cut_line = line;
+        f.cut_line  = line;
         f.cut_beats = env.rng.range(1, setup.width / 4 - 1);
         f.frame_gap = 3 * setup.fto;
       end
@@ -562,7 +583,8 @@ class ant_ltm_area_fault extends ant_ltm_area_test;
 
     geometry.check_done(frames);
     if (env.model.frames.size() != frames) begin
-      ant_ltm_log::error($sformatf("%0d frames opened, expected %0d", env.model.frames.size(), frames));
+      ant_ltm_log::error($sformatf(
+                         "%0d frames opened, expected %0d", env.model.frames.size(), frames));
       return;
     end
     if (!env.model.frames[2].fault) ant_ltm_log::error("the model saw no fault in frame 2");
@@ -572,9 +594,9 @@ class ant_ltm_area_fault extends ant_ltm_area_test;
     if (kind == "outside" && env.model.csr.raised[LTM_EV_OUTSIDE_BEAT] == 0)
       ant_ltm_log::error("no beat outside a frame");
     foreach (env.model.frames[i])
-    if (i > 0 && env.model.frames[i-1].fault && env.model.frames[i].active == env.model.frames[i-1].built &&
+      if (i > 0 && env.model.frames[i-1].fault && env.model.frames[i].active == env.model.frames[i-1].built &&
         env.model.frames[i].active != null)
-      ant_ltm_log::error($sformatf("frame %0d applies the grid of faulted frame %0d", i, i - 1));
+        ant_ltm_log::error($sformatf("frame %0d applies the grid of faulted frame %0d", i, i - 1));
   endtask
 endclass
 
@@ -612,20 +634,62 @@ endclass
 class ant_ltm_area_tests;
   static function ant_ltm_test make(string name, ant_ltm_env env);
     case (name)
-      "ltm_scene_file": begin test_ltm_scene_file t = new(env); return t; end
-      "ltm_area_lr1": begin test_ltm_area_lr1 t = new(env); return t; end
-      "ltm_area_lr2": begin test_ltm_area_lr2 t = new(env); return t; end
-      "ltm_area_lr3": begin test_ltm_area_lr3 t = new(env); return t; end
-      "ltm_area_lr4": begin test_ltm_area_lr4 t = new(env); return t; end
-      "ltm_area_lr5": begin test_ltm_area_lr5 t = new(env); return t; end
-      "ltm_area_reset_apb": begin test_ltm_area_reset_apb t = new(env); return t; end
-      "ltm_area_random_start": begin test_ltm_area_random_start t = new(env); return t; end
-      "ltm_area_fault_short": begin ant_ltm_area_fault t = new(env, "short"); return t; end
-      "ltm_area_fault_long": begin ant_ltm_area_fault t = new(env, "long"); return t; end
-      "ltm_area_fault_cut": begin ant_ltm_area_fault t = new(env, "cut"); return t; end
-      "ltm_area_fault_timeout": begin ant_ltm_area_fault t = new(env, "timeout"); return t; end
-      "ltm_area_fault_extra": begin ant_ltm_area_fault t = new(env, "extra"); return t; end
-      "ltm_area_fault_outside": begin ant_ltm_area_fault t = new(env, "outside"); return t; end
+      "ltm_scene_file": begin
+        test_ltm_scene_file t = new(env);
+        return t;
+      end
+      "ltm_area_lr1": begin
+        test_ltm_area_lr1 t = new(env);
+        return t;
+      end
+      "ltm_area_lr2": begin
+        test_ltm_area_lr2 t = new(env);
+        return t;
+      end
+      "ltm_area_lr3": begin
+        test_ltm_area_lr3 t = new(env);
+        return t;
+      end
+      "ltm_area_lr4": begin
+        test_ltm_area_lr4 t = new(env);
+        return t;
+      end
+      "ltm_area_lr5": begin
+        test_ltm_area_lr5 t = new(env);
+        return t;
+      end
+      "ltm_area_reset_apb": begin
+        test_ltm_area_reset_apb t = new(env);
+        return t;
+      end
+      "ltm_area_random_start": begin
+        test_ltm_area_random_start t = new(env);
+        return t;
+      end
+      "ltm_area_fault_short": begin
+        ant_ltm_area_fault t = new(env, "short");
+        return t;
+      end
+      "ltm_area_fault_long": begin
+        ant_ltm_area_fault t = new(env, "long");
+        return t;
+      end
+      "ltm_area_fault_cut": begin
+        ant_ltm_area_fault t = new(env, "cut");
+        return t;
+      end
+      "ltm_area_fault_timeout": begin
+        ant_ltm_area_fault t = new(env, "timeout");
+        return t;
+      end
+      "ltm_area_fault_extra": begin
+        ant_ltm_area_fault t = new(env, "extra");
+        return t;
+      end
+      "ltm_area_fault_outside": begin
+        ant_ltm_area_fault t = new(env, "outside");
+        return t;
+      end
       default: return null;
     endcase
   endfunction
