@@ -122,6 +122,8 @@ Accuracy against float64
 
 ``make ltm-accuracy`` builds ``dv/ltm/accuracy/ant_ltm_harness.sv``, which runs the class model alone on a scene file and writes L and B of every quad and every output pixel. ``dv/ltm/accuracy/ltm_accuracy.py`` generates the scenes (``ltm_scenes.py``), runs the harness, computes the same frames in float64 (``ltm_float.py``) and then runs every scene through the RTL testbench (``ltm_scene_file``). ``make ltm-accuracy-model`` does the same without the RTL runs. Each check prints its pass and fail counts, and the target fails on any miss and on any scene that cannot run.
 
+The same scripts hold a fixed-point reading of the arithmetic sections (``ltm_fixed.py``), written apart from the model, and compare the model's L, B and output codes with it exactly. This finds a model error that stays inside the float64 bounds.
+
 The float64 algorithm takes the luma as the specification defines it, which is an exact integer, and then uses exact log2, the nearest-vertex splat with bins from the float L, the three [1 2 1] passes, the exact quotient, the empty-vertex value, temporal smoothing with r / 256, trilinear interpolation with bins clamped to 0 to 15, the linearly interpolated curve, the detail gain k / 64 and exact 2^x with rounding to nearest. Grid ownership follows the same rules.
 
 .. list-table::
@@ -160,8 +162,11 @@ The float64 algorithm takes the luma as the specification defines it, which is a
    * - Halo
      - 5% beyond S from the edge
      - 1,064,960 pixels, worst deviation 0.0%
+   * - Model against fixed-point
+     - equal
+     - 8,964,096 values of L, B and output, all equal
 
-At k = 4 the detail term multiplies the error of L by five, so the L error of the specification (up to 0.55/256 stop), the 1/512 stop rounding of the grid and the rounding of the output code add up to just over 2% on one noisy quad. The target is not met there and the check fails. B differs from float64 by up to 11.5/256 stop where a quad's fixed-point and float64 L fall into different bins of a sparse vertex, which the blur does not hide.
+At k = 4 the detail term multiplies the error of L by five, so the L error of the specification (up to 0.55/256 stop), the 1/512 stop rounding of the grid and the rounding of the output code add up to just over 2% on one noisy quad. The target is not met there and the check fails. Within the halo scenes the deviation is zero even within S of the edge, because the two regions lie 8 bins apart and the blur mixes only neighbouring bins. B differs from float64 by up to 11.5/256 stop where a quad's fixed-point and float64 L fall into different bins of a sparse vertex, which the blur does not hide.
 
 Formal
 ======

@@ -14,6 +14,7 @@ import sys
 
 import numpy as np
 
+import ltm_fixed
 import ltm_float
 import ltm_scenes as sc
 
@@ -157,9 +158,10 @@ def parse_model(path, frames):
     return result
 
 
-def float_run(scene):
-    """Float64 L, B and outputs of every frame of a scene."""
-    reference = ltm_float.FloatLtm()
+def float_run(scene, reference=None):
+    """Float64 (or, given a fixed-point reference, exact) L, B and outputs of every frame."""
+    if reference is None:
+        reference = ltm_float.FloatLtm()
     curves = {0: sc.reset_curve(), 1: sc.reset_curve()}
     settings = None
     results = []
@@ -222,6 +224,23 @@ def check_accuracy(scene, model, floats, l_tally, out_tally, figures):
             idx = np.argwhere(bad)[0]
             out_tally.notes.append("%s frame %d pixel (%d, %d): model %d, float64 %.2f" % (
                 scene.name, n, idx[1], idx[0], m["out"][tuple(idx)], out[tuple(idx)]))
+
+
+def check_exact(scene, model, tally):
+    """The model against the independent fixed-point reading of the specification."""
+    for n, (m, (l, b, out, valid)) in enumerate(zip(model, float_run(scene, ltm_fixed.FixedLtm()))):
+        for name, got, want in (("L", m["l"], l), ("B", m["b"], b), ("output", m["out"], out)):
+            bad = got != want
+            tally.add(np.count_nonzero(~bad), np.count_nonzero(bad))
+            if np.any(bad):
+                idx = tuple(np.argwhere(bad)[0])
+                tally.notes.append("%s frame %d %s at %s: model %d, fixed-point %d (%d differ)"
+                                   % (scene.name, n, name, tuple(int(v) for v in idx[::-1]), got[idx], want[idx],
+                                      np.count_nonzero(bad)))
+        if m["valid"] != int(valid):
+            tally.add(0, 1)
+            tally.notes.append("%s frame %d: grid valid %d, fixed-point %d"
+                               % (scene.name, n, m["valid"], valid))
 
 
 def check_ramp(model, names, tally, figures):
@@ -321,6 +340,7 @@ def main():
     out_tally = Tally("output within 2%/1")
     ramp_tally = Tally("global ramp")
     halo_tally = Tally("halo")
+    exact_tally = Tally("model = fixed-point")
     rtl_tally = Tally("RTL bit-exact")
     figures = {"l_worst": 0.0, "out_worst_rel": 0.0, "out_worst_codes": 0.0,
                "out_worst_ratio": 0.0, "out_worst_at": "", "b_worst": 0.0, "ramp_steps": 0, "ramp_rises": 0,
@@ -339,6 +359,7 @@ def main():
             path, model = run_harness(args.harness, scene, args.work)
             scene_files.append((path, scene.name))
             check_accuracy(scene, model, float_run(scene), l_tally, out_tally, figures)
+            check_exact(scene, model, exact_tally)
         guarded(scene.name, accuracy)
 
     ramp, names = ramp_scene(rng)
@@ -348,6 +369,7 @@ def main():
         scene_files.append((path, ramp.name))
         check_ramp(model, names, ramp_tally, figures)
         check_accuracy(ramp, model, float_run(ramp), l_tally, out_tally, figures)
+        check_exact(ramp, model, exact_tally)
     guarded(ramp.name, ramp_check)
 
     for scene in halo_scenes():
@@ -356,9 +378,10 @@ def main():
             scene_files.append((path, scene.name))
             check_halo(scene, model, halo_tally, figures)
             check_accuracy(scene, model, float_run(scene), l_tally, out_tally, figures)
+            check_exact(scene, model, exact_tally)
         guarded(scene.name, halo)
 
-    tallies = [l_tally, out_tally, ramp_tally, halo_tally]
+    tallies = [l_tally, out_tally, ramp_tally, halo_tally, exact_tally]
     if args.sim:
         for path, name in scene_files:
             run_rtl(args.sim, path, name, args.work, rtl_tally)
