@@ -1,12 +1,3 @@
-#!/usr/bin/env python3
-"""Holds the tone mapper model to a float64 implementation of the same algorithm.
-
-Scenes are written to the work folder, the model harness runs each one, and its L and output
-pixels are checked against float64 (L within 1/256 stop, outputs within 2 % or one code), for a
-non-decreasing global ramp and for the halo bound. With --sim, every scene also runs through the
-RTL testbench, which compares the block bit for bit against the model.
-"""
-
 import argparse
 import os
 import subprocess

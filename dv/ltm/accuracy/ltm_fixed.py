@@ -1,9 +1,3 @@
-"""Fixed-point tone mapper written from the arithmetic sections of the specification.
-
-It is a second, independent reading of the bit-exact rules, used to cross-check the model's L, B
-and output codes exactly on the accuracy scenes.
-"""
-
 import numpy as np
 from scipy import ndimage
 

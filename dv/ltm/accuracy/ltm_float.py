@@ -1,5 +1,3 @@
-"""Float64 tone mapper: the algorithm of the specification with exact log2, division and 2^x."""
-
 import numpy as np
 from scipy import ndimage
 

@@ -1,5 +1,3 @@
-"""HDR test scenes for the local tone mapper: 20-bit linear Bayer frames and their settings."""
-
 import numpy as np
 
 FULL_SCALE = (1 << 20) - 1
