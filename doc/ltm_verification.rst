@@ -168,6 +168,11 @@ The float64 algorithm takes the luma as the specification defines it, which is a
 
 At k = 4 the detail term multiplies the error of L by five, so the L error of the specification (up to 0.55/256 stop), the 1/512 stop rounding of the grid and the rounding of the output code add up to just over 2% on one noisy quad. The target is not met there and the check fails. Within the halo scenes the deviation is zero even within S of the edge, because the two regions lie 8 bins apart and the blur mixes only neighbouring bins. B differs from float64 by up to 11.5/256 stop where a quad's fixed-point and float64 L fall into different bins of a sparse vertex, which the blur does not hide.
 
+Results
+=======
+
+The accuracy figures above come from ``make ltm-accuracy-model`` and do not depend on the RTL. The tests of ``area_ltm.txt`` and the RTL runs of ``make ltm-accuracy`` were run on the first integration of all units. There every run stops on the grid builder's checker, because the splat's rows and the grid's reads of them do not agree (``a_frame_done_rows``, ``a_splat_data_bounded``), and with the assertions let through every frame after the first raises GRID_DROP. The model-side expectations of every area test held, the output geometry monitor found every frame of its declared size, and the global ramp of ``ltm_area_lr5`` (122,880 quads) matched the model bit for bit with no fall. In that run 25 of the 27 cover points were hit, and the two that need a valid grid (``cover_lr3_grid_after_reset``, ``cover_grid_back_after_drop``) were not.
+
 Formal
 ======
 

@@ -314,7 +314,8 @@ def run_rtl(sim, scene_path, name, work, tally):
         ok = False
     tally.add(ok, not ok)
     if not ok:
-        tally.notes.append("%s: RTL run failed, see %s" % (name, log))
+        first = [line.strip() for line in open(log) if "Error" in line or "FAILED" in line]
+        tally.notes.append("%s: %s (%s)" % (name, first[0][:110] if first else "no verdict", log))
 
 
 def main():
