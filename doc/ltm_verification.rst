@@ -166,7 +166,7 @@ The float64 algorithm takes the luma as the specification defines it, which is a
      - equal
      - 8,964,096 values of L, B and output, all equal
 
-At k = 4 the detail term multiplies the error of L by five, so the L error of the specification (up to 0.55/256 stop), the 1/512 stop rounding of the grid and the rounding of the output code add up to just over 2% on one noisy quad. The target is not met there and the check fails. Within the halo scenes the deviation is zero even within S of the edge, because the two regions lie 8 bins apart and the blur mixes only neighbouring bins. B differs from float64 by up to 11.5/256 stop where a quad's fixed-point and float64 L fall into different bins of a sparse vertex, which the blur does not hide.
+At k = 4 the detail term multiplies the error of L by five, so the L error of the specification (up to 0.55/256 stop), the 1/512 stop rounding of the grid and the rounding of the output code add up to just over 2% on one noisy quad. The target is not met there and the check fails. The halo bound needs both levels inside the grid's intensity range, Lfloor to Lfloor + 15 Bw, or at least in bins that are not neighbours. With Bw of 1/4 stop and Lfloor 0, levels of 10 and 18 stops both fall into bin 15, the spatial blur mixes them, and outputs beyond S from the edge deviate by up to 36.6%. The script prints this case and does not count it as a check. Within the halo scenes the deviation is zero even within S of the edge, because the two regions lie 8 bins apart and the blur mixes only neighbouring bins. B differs from float64 by up to 11.5/256 stop where a quad's fixed-point and float64 L fall into different bins of a sparse vertex, which the blur does not hide.
 
 Results
 =======

@@ -373,6 +373,23 @@ def main():
             check_exact(scene, model, exact_tally)
         guarded(scene.name, halo)
 
+    # Both levels above the top bin share bin 15, where the blur mixes them. Printed, not a check.
+    def halo_out_of_range():
+        s = sc.Settings(width=640, height=128, s_sel=1, bw_sel=0, lfloor=0)
+        scene = sc.Scene("halo_out_of_range")
+        scene.cfg(s)
+        edge = 340
+        pixels = sc.two_regions(s, 10.0, 18.0, edge, True, (0.9, 1.0, 0.7))
+        for _ in range(3):
+            scene.frame(pixels)
+        scene.halo = (edge, True, s.spacing)
+        path, model = run_harness(args.harness, scene, args.work)
+        probe = {"halo_worst": 0.0, "halo_near": 0.0}
+        check_halo(scene, model, Tally("probe"), probe)
+        figures["halo_out_of_range"] = probe["halo_worst"]
+    figures["halo_out_of_range"] = None
+    guarded("halo_out_of_range", halo_out_of_range)
+
     tallies = [l_tally, out_tally, ramp_tally, halo_tally, exact_tally]
     if args.sim:
         for path, name in scene_files:
@@ -393,6 +410,9 @@ def main():
                                                 figures["ramp_down"]))
     print("halo: worst deviation %.3f %% beyond S from the edge (bound 5 %%), %.1f %% within S"
           % (100 * figures["halo_worst"], 100 * figures["halo_near"]))
+    if figures["halo_out_of_range"] is not None:
+        print("halo with both levels above the grid range (Bw 1/4 stop, Lfloor 0, S 64): worst "
+              "deviation %.1f %% beyond S, not a check" % (100 * figures["halo_out_of_range"]))
     for b in broken:
         print("could not run: " + b)
     failed = sum(t.failed for t in tallies) + len(broken)
