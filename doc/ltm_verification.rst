@@ -171,18 +171,18 @@ At k = 4 the detail term multiplies the error of L by five, so the L error of th
 Results
 =======
 
-The accuracy figures above come from ``make ltm-accuracy-model`` and do not depend on the RTL. The tests of ``area_ltm.txt`` and the RTL runs of ``make ltm-accuracy`` were run on the first integration of all units. There every run stops on the grid builder's checker, because the splat's rows and the grid's reads of them do not agree (``a_frame_done_rows``, ``a_splat_data_bounded``), and with the assertions let through every frame after the first raises GRID_DROP. The model-side expectations of every area test held, the output geometry monitor found every frame of its declared size, and the global ramp of ``ltm_area_lr5`` (122,880 quads) matched the model bit for bit with no fall. In that run 25 of the 27 cover points were hit, and the two that need a valid grid (``cover_lr3_grid_after_reset``, ``cover_grid_back_after_drop``) were not.
+The accuracy figures above come from ``make ltm-accuracy-model`` and do not depend on the RTL. The tests of ``area_ltm.txt`` and the RTL runs of ``make ltm-accuracy`` were run on the first integration of all units. There every run stops on the grid builder's checker, because the splat's rows and the grid's reads of them do not agree (``a_frame_done_rows``, ``a_splat_data_bounded``), and with the assertions let through every frame after the first raises GRID_DROP. The model-side expectations of every area test held, the output geometry monitor found every frame of its declared size apart from ``ltm_area_fault_cut``, whose output stopped two frames after the cut, and the global ramp of ``ltm_area_lr5`` (122,880 quads) matched the model bit for bit with no fall. In that run 25 of the 27 cover points were hit, and the two that need a valid grid (``cover_lr3_grid_after_reset``, ``cover_grid_back_after_drop``) were not.
 
 Formal
 ======
 
-The input unit's repaired geometry, frame timeout bound and progress, and the output FIFO's credit bound are proved with SymbiYosys at small sizes (``formal/ltm``). The properties are written alongside as concurrent SVA in the units' checkers and run in every simulation.
+SymbiYosys proofs of the input unit's repaired geometry, frame timeout bound and progress, and of the output FIFO's credit bound, sit in ``formal/ltm`` at small sizes. Their properties are also written as concurrent SVA in the units' checkers, which every simulation runs. The proofs were not run for this plan.
 
 Not covered
 ===========
 
 - The RTL runs of ``ltm-accuracy`` and the tests of ``area_ltm.txt`` depend on the whole RTL. Their results against the finished block are recorded in the known-issues list, not here.
 - Cover points are written as ``cover property`` and are counted only by a build with ``--coverage-user``. ``make ltm-test`` does not report them.
-- Frames above 640 x 256 run only in ``ltm_throughput_4k``, ``ltm_area_lr5``, ``ltm_area_lr4`` (1968 wide) and the accuracy ramp. No test runs 2160 lines.
+- Frames above 640 x 256 run only in ``ltm_throughput_4k``, ``ltm_area_lr5``, ``ltm_area_lr4`` (1968 wide), the accuracy ramp and the halo scenes at S = 128 (1280 x 256 and 512 x 1280). No test runs 2160 lines.
 - The halo scenes are noise-free. The halo bound on noisy scenes and on edges of less than 8 stops is not checked.
 - A curve table write to the bank a frame is using, and its one-cycle order against a read, is not tested.
