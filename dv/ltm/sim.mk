@@ -3,7 +3,9 @@
 LTM_SIM_DIR ?= $(BUILD)/ltm_sim
 LTM_SIM_JOBS ?= 2
 LTM_TEST_JOBS ?= 2
-LTM_TESTS ?= dv/ltm/tests/tests.txt
+# The main list followed by the list of each test area.
+LTM_TEST_LISTS ?= dv/ltm/tests/tests.txt $(sort $(wildcard dv/ltm/tests/area_*.txt))
+LTM_TESTS ?= $(LTM_SIM_DIR)/tests_all.txt
 LTM_KNOWN ?= dv/ltm/tests/known_failing.txt
 
 LTM_CHECKERS := $(sort $(wildcard dv/ltm/checkers/*.sv))
@@ -29,6 +31,11 @@ $(LTM_SIM_BIN): $(LTM_SIM_DEPS)
 	verilator $(LTM_SIM_FLAGS) -f $(LTM_F) $(LTM_SIM_SOURCES) > $(LTM_SIM_DIR)/build.log 2>&1 || \
 		(tail -40 $(LTM_SIM_DIR)/build.log; exit 1)
 
-ltm-test: $(LTM_SIM_BIN)
+.PHONY: $(LTM_SIM_DIR)/tests_all.txt
+$(LTM_SIM_DIR)/tests_all.txt:
+	@mkdir -p $(LTM_SIM_DIR)
+	cat $(LTM_TEST_LISTS) > $@
+
+ltm-test: $(LTM_SIM_BIN) $(LTM_TESTS)
 	bash dv/tests/run_tests.sh $(LTM_SIM_BIN) $(LTM_SIM_DIR)/logs $(LTM_TESTS) $(LTM_KNOWN) \
 		$(LTM_TEST_JOBS)

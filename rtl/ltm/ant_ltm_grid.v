@@ -67,8 +67,8 @@ module ant_ltm_grid (
   // SPLAT READS
   // One vertex column of the three slots of rows j - 1, j and j + 1 (slot fields in that
   // order from bit 0) per request. The data follows SPLAT_RD_LAT cycles later, row j - 1 in
-  // the low word, bin b of a word in bits [b * LTM_ACC_W +: LTM_ACC_W] with the sum above the
-  // count. A slot field of a row outside the grid is a don't care.
+  // the low word, bin b of a word in bits [b * LTM_ACC_W +: LTM_ACC_W] with the count above the
+  // sum. A slot field of a row outside the grid is a don't care.
   output wire ltm_grid_rd_en;
   output wire [LTM_GX_W-1:0] ltm_grid_rd_col;
   output wire [Rows*SlotW-1:0] ltm_grid_rd_slots;

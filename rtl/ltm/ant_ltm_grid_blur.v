@@ -75,10 +75,10 @@ module ant_ltm_grid_blur (
       assign down = data_s1[2*WordW+bin*LTM_ACC_W+:LTM_ACC_W];
 
       always @(posedge clk) begin
-        sum_y_s2[bin] <= {2'b00, up[LTM_ACC_W-1-:LTM_SUM_W]} +
-            {1'b0, mid[LTM_ACC_W-1-:LTM_SUM_W], 1'b0} + {2'b00, down[LTM_ACC_W-1-:LTM_SUM_W]};
-        cnt_y_s2[bin] <= {2'b00, up[LTM_CNT_W-1:0]} + {1'b0, mid[LTM_CNT_W-1:0], 1'b0} +
-            {2'b00, down[LTM_CNT_W-1:0]};
+        sum_y_s2[bin] <= {2'b00, up[LTM_SUM_W-1:0]} +
+            {1'b0, mid[LTM_SUM_W-1:0], 1'b0} + {2'b00, down[LTM_SUM_W-1:0]};
+        cnt_y_s2[bin] <= {2'b00, up[LTM_ACC_W-1-:LTM_CNT_W]} + {1'b0, mid[LTM_ACC_W-1-:LTM_CNT_W], 1'b0} +
+            {2'b00, down[LTM_ACC_W-1-:LTM_CNT_W]};
       end
     end
   endgenerate

@@ -170,7 +170,7 @@ module ant_ltm_grid_checker #(
       for (int bin = 0; bin < 16; bin++) begin
         logic [37:0] acc;
         acc = ltm_splat_rd_data[(word*16+bin)*38+:38];
-        if (64'(acc[37:13]) > 64'(acc[12:0]) * 64'd8191) data_bounded = 1'b0;
+        if (64'(acc[24:0]) > 64'(acc[37:25]) * 64'd8191) data_bounded = 1'b0;
       end
     end
   end

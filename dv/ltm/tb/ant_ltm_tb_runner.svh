@@ -44,8 +44,11 @@ class ant_ltm_runner;
       "ltm_global_ramp": begin test_ltm_global_ramp x = new(env); t = x; end
       "ltm_reset_stall": begin test_ltm_reset_stall x = new(env); t = x; end
       default: begin
-        $display("TEST FAILED %s: no such test", name);
-        return;
+        t = ant_ltm_area_tests::make(name, env);
+        if (t == null) begin
+          $display("TEST FAILED %s: no such test", name);
+          return;
+        end
       end
     endcase
     ant_ltm_log::info($sformatf("test %s seed %0d", name, seed));

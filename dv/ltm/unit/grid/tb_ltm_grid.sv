@@ -375,7 +375,7 @@ module tb_ltm_grid;
   task automatic fill_slot(int slot, int j, int nx);
     for (int i = 0; i < MaxX; i++) begin
       for (int b = 0; b < LTM_BINS; b++) begin
-        if (i < nx) slot_mem[slot][i][b*AccW+:AccW] = {25'(sum_in[j][i][b]), 13'(cnt_in[j][i][b])};
+        if (i < nx) slot_mem[slot][i][b*AccW+:AccW] = {13'(cnt_in[j][i][b]), 25'(sum_in[j][i][b])};
         else slot_mem[slot][i][b*AccW+:AccW] = '0;
       end
     end
