@@ -69,4 +69,4 @@ The builder finalizes vertex row j as soon as the splat reports row j + 1, and r
 
 The grid is complete at most 3 (nx + 1) + 18 + Ls + R cycles after the splat reports row jl. Ls is the read latency of the splat's row slots (one cycle), and R counts the cycles in which the slicer reads the active grid within that window while temporal smoothing is on, because the builder gives way to those reads. The slicer reads only on pair beats, so R is zero at the end of a frame.
 
-The first pair beat of frame n+1 reaches the slicer at least W/4 + 1 cycles after the last pair beat of frame n, since the W/4 odd beats of line H-1 come in between. The tightest legal case is W = 256 with S = 32 and nx = 9, where the grid is complete 49 cycles after the splat reports row jl, against 65 cycles available. The grid of frame n is therefore complete before frame n+1 starts at the slicer, for every legal geometry and any vertical blanking including none, as long as the splat reports row jl within 16 cycles of the last pair beat at the slicer. The unit testbench runs every frame with that report 6 cycles after the last pair beat and the next frame start W/4 + 1 cycles after it.
+The first pair beat of frame n+1 reaches the slicer at least W/4 + 1 cycles after the last pair beat of frame n, since the W/4 odd beats of line H-1 come in between. The tightest legal case is W = 256 with S = 32 and nx = 9, where the grid is complete 49 cycles after the splat reports row jl, against 65 cycles available. The grid of frame n is therefore complete before frame n+1 starts at the slicer, for every legal geometry and any vertical blanking including none, as long as the splat reports row jl within 16 cycles of the last pair beat at the slicer. The unit testbench runs every frame with that report 6 cycles after the last pair beat and the next frame start W/4 + 1 cycles after it, and three frames of every seed take W = 256, H = 80 and S = 32 with no blanking. With the report moved to 16 cycles those frames still pass when the slicer does not read at the frame end, and at 17 cycles the checker flags the late grid.

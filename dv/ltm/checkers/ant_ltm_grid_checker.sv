@@ -154,7 +154,8 @@ module ant_ltm_grid_checker #(
       step |-> row_q < frame_ny && (reported_q >= row_q + 7'd2 || reported_q == frame_ny));
 
   // SPLAT DATA
-  // Every bin holds a mean of 13-bit logs, so its sum is at most 8191 times its count.
+  // Every bin holds a mean of 13-bit logs, so its sum is at most 8191 times its count. The
+  // word of row j is checked, since the neighbour words of rows outside the grid are unused.
   logic [SPLAT_RD_LAT-1:0] read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,12 +167,10 @@ module ant_ltm_grid_checker #(
 
   always_comb begin
     data_bounded = 1'b1;
-    for (int word = 0; word < 3; word++) begin
-      for (int bin = 0; bin < 16; bin++) begin
-        logic [37:0] acc;
-        acc = ltm_splat_rd_data[(word*16+bin)*38+:38];
-        if (64'(acc[37:13]) > 64'(acc[12:0]) * 64'd8191) data_bounded = 1'b0;
-      end
+    for (int bin = 0; bin < 16; bin++) begin
+      logic [37:0] acc;
+      acc = ltm_splat_rd_data[(16+bin)*38+:38];
+      if (64'(acc[37:13]) > 64'(acc[12:0]) * 64'd8191) data_bounded = 1'b0;
     end
   end
 

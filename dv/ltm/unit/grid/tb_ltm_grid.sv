@@ -333,7 +333,7 @@ module tb_ltm_grid;
     forever begin
       @(negedge clk);
       while (pending.size() > 0 && pending[0].due == cycle) begin
-        read_t rd = pending.pop_front();
+        automatic read_t rd = pending.pop_front();
         if (rd.check) begin
           checked_reads++;
           if (upper !== rd.upper || lower !== rd.lower) fail("slicer read data differs");
@@ -342,9 +342,9 @@ module tb_ltm_grid;
       slice_rd = 1'b0;
       gap++;
       if (reads_on && gap >= min_spacing && $urandom_range(0, 5) == 0) begin
-        read_t rd;
-        int j = $urandom_range(0, read_ny - 2);
-        int i = $urandom_range(0, read_nx - 1);
+        automatic read_t rd;
+        automatic int j = $urandom_range(0, read_ny - 2);
+        automatic int i = $urandom_range(0, read_nx - 1);
         slice_rd = 1'b1;
         slice_col = 6'(i);
         slice_row = 6'(j);
@@ -560,12 +560,12 @@ module tb_ltm_grid;
 
     p = random_params();
     for (int f = 0; f < frames; f++) begin
-      int kind = $urandom_range(0, 9) == 0 ? 0 : $urandom_range(0, 9) == 0 ? 1 : 2;
-      int blank = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 400);
-      bit fault = $urandom_range(0, 9) == 0;
-      bit extra = $urandom_range(0, 11) == 0;
-      bit end_reads = $urandom_range(0, 2) == 0;
-      bit reset_inside = (f == frames / 2);
+      automatic int kind = $urandom_range(0, 9) == 0 ? 0 : $urandom_range(0, 9) == 0 ? 1 : 2;
+      automatic int blank = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 400);
+      automatic bit fault = $urandom_range(0, 9) == 0;
+      automatic bit extra = $urandom_range(0, 11) == 0;
+      automatic bit end_reads = $urandom_range(0, 2) == 0;
+      automatic bit reset_inside = (f == frames / 2);
       // Most frames keep the geometry, so grids swap in and smoothing runs.
       case ($urandom_range(0, 9))
         0, 1: p = random_params();
@@ -573,6 +573,14 @@ module tb_ltm_grid;
         3: p.rate = $urandom_range(0, 511);
         default: ;
       endcase
+      // Frames 1 to 3 take the tightest completion case, three rows left at W = 256 and S = 32,
+      // with no vertical blanking.
+      if (f >= 1 && f <= 3) begin
+        p.width = 256;
+        p.height = 80;
+        p.s_sel = 0;
+        blank = 0;
+      end
       run_frame(p, kind, blank, fault, extra, end_reads, reset_inside);
     end
 
