@@ -1,5 +1,4 @@
 // Unit testbench of the grid builder with a splat row model, a slicer model and a reference.
-`timescale 1ns / 1ps
 module tb_ltm_grid;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -329,7 +328,7 @@ module tb_ltm_grid;
   endfunction
 
   initial begin
-    int gap = 0;
+    static int gap = 0;
     forever begin
       @(negedge clk);
       while (pending.size() > 0 && pending[0].due == cycle) begin
