@@ -150,8 +150,11 @@ module ant_ltm_grid (
   reg [LTM_GY_W:0] reported_q;
   reg [SlotW-1:0] slot_of_row_q[0:3];
   reg build_par_q;
+  wire [LTM_GY_W:0] reported_next;
 
-  assign splat_short = (ltm_splat_frame_done && (reported_q != frame_ny)) ||
+  // The splat reports the frame's end together with its last row.
+  assign reported_next = reported_q + {{LTM_GY_W{1'b0}}, ltm_splat_row_done};
+  assign splat_short = (ltm_splat_frame_done && (reported_next != frame_ny)) ||
       (ltm_splat_row_done && ((ltm_splat_par != build_par_q) ||
       ({1'b0, ltm_splat_row} != reported_q)));
 

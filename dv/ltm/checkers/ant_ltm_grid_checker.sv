@@ -148,7 +148,7 @@ module ant_ltm_grid_checker #(
       ltm_splat_row_done |-> {1'b0, ltm_splat_row} == reported_q);
   a_frame_done_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ltm_splat_frame_done |-> reported_q == frame_ny);
+      ltm_splat_frame_done |-> reported_q + 7'(ltm_splat_row_done) == frame_ny);
   a_step_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       step |-> row_q < frame_ny && (reported_q >= row_q + 7'd2 || reported_q == frame_ny));
