@@ -180,7 +180,7 @@ Input repair
 - A line that is completed early (short line, cut frame, timeout) keeps the pixels it received, and its generated beats carry zero pixels. A generated line carries zero pixels and carried bits 0. Every repaired line has TUSER bit 8 set on all of its output beats.
 - A frame *has a fault* if any of its lines was repaired, it was cut or timed out, or an EXTRA_BEAT was counted between its line H-1 and the next frame start. The grid of a frame with a fault is never applied (see Grid ownership).
 - A line of the input that ends short only because the frame is cut or times out counts as CUT_FRAME or TIMEOUT alone, not as SHORT_LINE.
-- Line H-1 is complete at its beat W/4 - 1, so the frame is complete from then on. When line H-1 is long, its remaining beats up to TLAST count as EXTRA_BEAT, one each.
+- Line H-1 is complete at its beat W/4 - 1, so the frame is complete from then on. A line H-1 without TLAST on that beat is a long line like any other, so it is repaired and counts as LONG_LINE, and its remaining beats up to TLAST count as EXTRA_BEAT, one each.
 - A short line's generated beats, and the beats of a cut or timed-out frame, are generated one per cycle with ``s_axis_tready`` low, at the rate the output pipeline admits them.
 
 Frame timeout
