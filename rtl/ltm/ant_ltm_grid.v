@@ -67,8 +67,8 @@ module ant_ltm_grid (
   // SPLAT READS
   // One vertex column of the three slots of rows j - 1, j and j + 1 (slot fields in that
   // order from bit 0) per request. The data follows SPLAT_RD_LAT cycles later, row j - 1 in
-  // the low word, bin b of a word in bits [b * LTM_ACC_W +: LTM_ACC_W] with the sum above the
-  // count. A slot field of a row outside the grid is a don't care.
+  // the low word, bin b of a word in bits [b * LTM_ACC_W +: LTM_ACC_W] with the count above the
+  // sum. A slot field of a row outside the grid is a don't care.
   output wire ltm_grid_rd_en;
   output wire [LTM_GX_W-1:0] ltm_grid_rd_col;
   output wire [Rows*SlotW-1:0] ltm_grid_rd_slots;
@@ -150,8 +150,11 @@ module ant_ltm_grid (
   reg [LTM_GY_W:0] reported_q;
   reg [SlotW-1:0] slot_of_row_q[0:3];
   reg build_par_q;
+  wire [LTM_GY_W:0] reported_next;
 
-  assign splat_short = (ltm_splat_frame_done && (reported_q != frame_ny)) ||
+  // The splat reports the frame's end together with its last row.
+  assign reported_next = reported_q + {{LTM_GY_W{1'b0}}, ltm_splat_row_done};
+  assign splat_short = (ltm_splat_frame_done && (reported_next != frame_ny)) ||
       (ltm_splat_row_done && ((ltm_splat_par != build_par_q) ||
       ({1'b0, ltm_splat_row} != reported_q)));
 
