@@ -326,3 +326,64 @@ class test_ltm_reset_stall extends ant_ltm_test;
       ant_ltm_log::error("the last frame after the reset had no valid grid");
   endtask
 endclass
+
+// Timeouts right after a frame start, at a line boundary and inside an odd line, each with
+// an idle stretch of exactly FRAME_TIMEOUT, then pauses one cycle short of it and a long
+// vertical blanking, which must not time out.
+class test_ltm_timeout_edges extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    ant_ltm_frame_spec f;
+    setup.fto = 100;
+    env.configure(setup);
+    send_frames(1, 20);
+    f = next_frame();
+    f.cut_line = 0;
+    f.cut_beats = 1;
+    f.frame_gap = setup.fto;
+    env.stream.add_frame(f);
+    f = next_frame();
+    f.cut_line = 10;
+    f.cut_beats = 0;
+    f.frame_gap = setup.fto + 50;
+    env.stream.add_frame(f);
+    f = next_frame();
+    f.cut_line = 21;
+    f.cut_beats = 30;
+    f.frame_gap = setup.fto;
+    env.stream.add_frame(f);
+    f = next_frame();
+    f.gaps[30*4096+0] = setup.fto - 1;
+    f.gaps[63*4096+63] = setup.fto - 1;
+    f.frame_gap = 5 * setup.fto;
+    env.stream.add_frame(f);
+    send_frames(1, 20);
+    env.drain();
+    expect_count(LTM_EV_TIMEOUT, 3);
+    expect_count(LTM_EV_GRID_DROP, 3);
+    if (env.model.frames.size() != 6)
+      ant_ltm_log::error($sformatf("%0d frames opened, the test sends 6", env.model.frames.size()));
+    else if (env.model.frames[5].active != env.model.frames[4].built)
+      ant_ltm_log::error("frame 5 does not take the grid of frame 4");
+  endtask
+endclass
+
+// The largest grid, 64 x 40 vertices at S = 32
+class test_ltm_grid_limit extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    setup.s_sel = 0;
+    setup.width = 2016;
+    setup.height = 1248;
+    env.configure(setup);
+    send_frames(2, 100);
+    env.drain(6000000);
+    expect_grid_frames(1);
+  endtask
+endclass
