@@ -118,6 +118,20 @@ class test_ltm_backpressure extends ant_ltm_test;
     super.new(e);
   endfunction
 
+  // Register reads and writes that do not depend on stream timing, against the model
+  task apb_traffic();
+    bit [31:0] v;
+    while (!env.stream.idle()) begin
+      env.wait_cycles(env.rng.range(5, 60));
+      case (env.rng.range(0, 3))
+        0: env.apb.read(LTM_REG_ID, v);
+        1: env.apb.read(LTM_REG_CURVE1_BASE + 12'(4 * env.rng.range(0, 80)), v);
+        2: env.apb.write(LTM_REG_IRQ_ENABLE, env.rng.next() & 32'hFF);
+        default: env.apb.read(LTM_REG_LFLOOR, v);
+      endcase
+    end
+  endtask
+
   virtual task body();
     env.sink.mode = LTM_SINK_RANDOM;
     env.sink.ready_percent = 35;
@@ -129,6 +143,7 @@ class test_ltm_backpressure extends ant_ltm_test;
       f.valid_gap_max = 3;
       env.stream.add_frame(f);
     end
+    apb_traffic();
     env.drain();
     expect_grid_frames(3);
     expect_count(LTM_EV_FRAME_DONE, 4);
@@ -194,6 +209,12 @@ class test_ltm_b2b_change extends ant_ltm_test;
         ant_ltm_log::error($sformatf("frame %0d passed line 2 before its successor was committed",
                                      i - 1));
       env.configure(seq[i]);
+
+      // Bank 0 is rewritten while frames of bank 1 stream, for frame 5 to use
+      if (i == 3) begin
+        for (int j = 0; j < LTM_CURVE_N; j++) curve[j] = (j * 3000) / 80 + (j % 3) * 5;
+        env.write_curve(0, curve);
+      end
     end
     env.drain();
     foreach (seq[i]) begin
