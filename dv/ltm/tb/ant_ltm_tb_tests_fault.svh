@@ -387,3 +387,85 @@ class test_ltm_grid_limit extends ant_ltm_test;
     expect_grid_frames(1);
   endtask
 endclass
+
+// Resets at several points: while a cut frame is being repaired, while a timed-out frame is
+// being closed, in the vertical blanking and during an APB access. After each, an access
+// starts in the first cycle after the release, and the frames that follow match the model.
+class test_ltm_reset_points extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  task restart(int cycles);
+    bit [31:0] v;
+    env.stream.flush();
+    env.reset_dut(cycles);
+    env.apb.start_now = 1;
+    env.apb.read(LTM_REG_CTRL, v);
+    env.apb.read(LTM_REG_STATUS, v);
+    if (v != 0) ant_ltm_log::error($sformatf("STATUS %08h after reset", v));
+  endtask
+
+  virtual task body();
+    ant_ltm_frame_spec f;
+    ant_ltm_setup off;
+    bit [31:0] v;
+    setup.fto = 200;
+    setup.height = 96;
+    env.sink.mode = LTM_SINK_RANDOM;
+    env.sink.ready_percent = 30;
+
+    // Cut frame under repair: the output is slow, so generation takes a while
+    env.configure(setup);
+    send_frames(1);
+    f = next_frame();
+    f.cut_line = 7;
+    f.cut_beats = 3;
+    env.stream.add_frame(f);
+    send_frames(1);
+    while (env.model.csr.raised[LTM_EV_CUT_FRAME] == 0) @(posedge env.sys.clk);
+    env.wait_cycles(40);
+    restart(2);
+
+    // Timed-out frame under repair
+    env.configure(setup);
+    f = next_frame();
+    f.cut_line = 40;
+    f.cut_beats = 9;
+    f.frame_gap = 1000;
+    env.stream.add_frame(f);
+    while (env.model.csr.raised[LTM_EV_TIMEOUT] == 0) @(posedge env.sys.clk);
+    env.wait_cycles(20);
+    restart(1);
+
+    // Vertical blanking, with an APB read running into the reset
+    env.configure(setup);
+    send_frames(1, 3000);
+    env.wait_stream_idle();
+    env.drain();
+    fork
+      env.apb.read(LTM_REG_LUMA_RB, v);
+      begin
+        env.wait_cycles(1);
+        restart(4);
+      end
+    join
+
+    // Frame start with CTRL.EN 0 and no frame open
+    off = setup.copy();
+    off.en = 0;
+    env.configure(off);
+    f = next_frame();
+    f.height = 1;
+    env.stream.add_frame(f);
+    env.wait_stream_idle();
+    env.wait_cycles(50);
+    env.configure(setup);
+    send_frames(3, 10);
+    env.drain();
+    if (env.resets != 3) ant_ltm_log::error($sformatf("%0d resets, the test makes 3", env.resets));
+    expect_count(LTM_EV_OUTSIDE_BEAT, setup.width / 4);
+    if (env.model.frames[env.model.frames.size()-1].active == null)
+      ant_ltm_log::error("the last frame had no valid grid");
+  endtask
+endclass
