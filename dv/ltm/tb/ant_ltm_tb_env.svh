@@ -390,6 +390,8 @@ class ant_ltm_env;
                                 model.csr.raised[0], model.csr.raised[1], model.csr.raised[2],
                                 model.csr.raised[3], model.csr.raised[4], model.csr.raised[5],
                                 model.csr.raised[6], model.csr.raised[7]));
+    ant_ltm_log::info($sformatf("model: %0d quads sliced from a grid, %0d of them with B != L",
+                                model.local_quads, model.local_quads_moved));
     foreach (mismatches[f])
       ant_ltm_log::info($sformatf("frame %0d: %0d of %0d beats differ from the model", f,
                                   mismatches[f], received[f]));

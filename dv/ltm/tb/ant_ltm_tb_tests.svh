@@ -488,3 +488,53 @@ class test_ltm_limits extends ant_ltm_test;
     expect_grid_frames(5);
   endtask
 endclass
+
+// RANDOM SETTINGS
+// Legal random settings, three frames each, with a random curve in bank 1, random scenes,
+// back-pressure and input gaps.
+class test_ltm_random_cfg extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    ant_ltm_rng r = new(env.seed, 31);
+    int curve[LTM_CURVE_N];
+    for (int i = 0; i < LTM_CURVE_N; i++) curve[i] = r.range(0, 4095);
+    env.write_curve(1, curve);
+    env.sink.mode = LTM_SINK_RANDOM;
+    env.sink.ready_percent = 70;
+    for (int n = 0; n < 4; n++) begin
+      bit [31:0] regs[8];
+      ant_ltm_scene_e kinds[4] = '{LTM_SCENE_HDR, LTM_SCENE_RANDOM, LTM_SCENE_HDR, LTM_SCENE_FLAT};
+      do begin
+        setup.s_sel = r.range(0, 2);
+        setup.width = 16 * r.range(16, 64);
+        setup.height = 2 * r.range(32, 100);
+        setup.bw_sel = r.range(0, 3);
+        setup.lfloor = r.chance(50) ? r.range(0, 3000) : r.range(0, 8191);
+        setup.cfa = r.range(0, 3);
+        setup.curve_bank = r.range(0, 1);
+        setup.local_mode = r.chance(80);
+        setup.cr = r.range(0, 511);
+        setup.cg = r.range(0, 511);
+        setup.cb = r.range(0, 511);
+        setup.k = r.range(0, 300);
+        setup.rate = r.range(0, 300);
+        regs[0] = setup.ctrl();
+        regs[1] = {4'd0, 12'(setup.height), 4'd0, 12'(setup.width)};
+      end while (!ant_ltm_model_csr::legal(regs));
+      scene = new(kinds[n], 32'(env.seed * 7 + n));
+      ant_ltm_log::info($sformatf("settings %0d: %s", n, setup.show()));
+      env.wait_stream_idle();
+      env.configure(setup);
+      for (int i = 0; i < 3; i++) begin
+        ant_ltm_frame_spec f = next_frame();
+        f.valid_gap_percent = 5;
+        f.frame_gap = r.range(0, 100);
+        env.stream.add_frame(f);
+      end
+    end
+    env.drain();
+  endtask
+endclass
