@@ -99,6 +99,7 @@ class ant_ltm_env;
     apb = new(apb_vif);
     void'($value$plusargs("PROGRESS_LIMIT=%d", progress_limit));
     void'($value$plusargs("MAX_SHOWN=%d", ant_ltm_log::max_shown));
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
   endfunction
 
   function longint now();

@@ -47,6 +47,7 @@ class ant_ltm_runner;
       "ltm_grid_limit": begin test_ltm_grid_limit x = new(env); t = x; end
       "ltm_reset_points": begin test_ltm_reset_points x = new(env); t = x; end
       "ltm_random_cfg": begin test_ltm_random_cfg x = new(env); t = x; end
+      "ltm_full_frame": begin test_ltm_full_frame x = new(env); t = x; end
       "ltm_reset_stall": begin test_ltm_reset_stall x = new(env); t = x; end
       default: begin
         t = ant_ltm_area_tests::make(name, env);

@@ -538,3 +538,22 @@ class test_ltm_random_cfg extends ant_ltm_test;
     env.drain();
   endtask
 endclass
+
+// FULL FRAMES
+// Two 3840 x 2160 frames in local mode. It runs for several minutes, so it stays out of the
+// main list and needs +MAX_CYCLES=5000000.
+class test_ltm_full_frame extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    setup.width = 3840;
+    setup.height = 2160;
+    setup.s_sel = 1;
+    env.configure(setup);
+    send_frames(2, 100);
+    env.drain(8000000);
+    expect_grid_frames(1);
+  endtask
+endclass
