@@ -88,8 +88,7 @@ class ant_ltm_model;
 
     // Grid ownership
     if (last != null && !last.fault && f.cfg.same_geometry(last.cfg)) active = last.built;
-    else if (active != null && f.cfg.same_geometry(active.cfg)) active = active;
-    else active = null;
+    else if (active != null && !f.cfg.same_geometry(active.cfg)) active = null;
     if (last != null && last.fault) csr.raise(LTM_EV_GRID_DROP);
     f.active = active;
     csr.grid_valid = active != null;
