@@ -42,7 +42,7 @@ Every test runs from random initial state (``--x-initial unique`` and ``+verilat
 Tests
 =====
 
-``make ltm-test`` runs the list ``dv/ltm/tests/tests.txt`` and the lists ``dv/ltm/tests/area_*.txt``. Tests that fail for a reason that is known stand in ``dv/ltm/tests/known_failing.txt``.
+``make ltm-test`` runs the list ``dv/ltm/tests/tests.txt`` and the lists ``dv/ltm/tests/area_*.txt``, ``area_cov.txt`` among them. Tests that fail for a reason that is known stand in ``dv/ltm/tests/known_failing.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -80,6 +80,8 @@ Tests
      - Random input gaps and random faults over ten frames.
    * - ``ltm_area_random_start``
      - Settings drawn per seed (size, S, Bw, CFA, Lfloor, k, rate, mode, back-pressure) right after reset from random initial state.
+   * - ``ltm_cov_smooth_stall``
+     - Temporal smoothing at the widest grid at S = 32 (2016 x 66) and at other sizes, with zero blanking, input gaps and output back-pressure, in groups of three frames of one geometry so that every frame after the first smooths.
    * - ``ltm_scene_file``
      - Runs a scene file of the accuracy scripts through the block (``+SCENE=``), bit for bit against the model. It runs from ``make ltm-accuracy``.
 
@@ -173,6 +175,54 @@ Results
 
 The accuracy figures above come from ``make ltm-accuracy-model`` and do not depend on the RTL. The tests of ``area_ltm.txt`` and the RTL runs of ``make ltm-accuracy`` were run on the first integration of all units. There every run stops on the grid builder's checker, because the splat's rows and the grid's reads of them do not agree (``a_frame_done_rows``, ``a_splat_data_bounded``), and with the assertions let through every frame after the first raises GRID_DROP. The model-side expectations of every area test held, the output geometry monitor found every frame of its declared size apart from ``ltm_area_fault_cut``, whose output stopped two frames after the cut, and the global ramp of ``ltm_area_lr5`` (122,880 quads) matched the model bit for bit with no fall. In that run 25 of the 27 cover points were hit, and the two that need a valid grid (``cover_lr3_grid_after_reset``, ``cover_grid_back_after_drop``) were not.
 
+Coverage
+========
+
+``make ltm-coverage`` builds the testbench once with Verilator line and user coverage, runs every test and seed of the ``ltm-test`` list once and merges the data with ``verilator_coverage``. The testbench and the model get no points. ``scripts/ltm_coverage_report.py`` counts the lines and branches of ``rtl/`` per unit. A file ``ant_ltm_<unit>_*.v`` counts in its unit, and a module of ``rtl/common`` counts in the unit whose instance holds it. As in the Anteater flow, a line point is a block, a case item or a leg of an if chain, and a branch point is either leg of any other ``if`` or ``?:``. Toggle and expression coverage are not measured.
+
+The target fails when a unit is below 90% of its own lines or branches, when a run fails or writes no data and the test is not in the known-issues list, when a cover point is never hit and ``dv/ltm/coverage_waivers.txt`` gives no reason for it, and when a waived line is hit after all. It prints the figures, every cover point with its count and the number of checks passed and failed. Two exclusions stand in the ``[lines]`` section:
+
+- the constant functions of ``ant_ram_sp`` that pick a macro at elaboration, which Verilator counts but never runs
+- the loop body of ``ant_ltm_grid`` for a splat read latency above one, which runs no pass because the top sets the latency to one
+
+The figures below come from ``make ltm-coverage`` on 56 runs of the lists ``tests.txt``, ``area_cov.txt`` and ``area_ltm.txt``. 55 passed, and ``ltm_fault_long`` seed 1 failed, so the target was not met. That test expects no repaired bit on a long last line, which the interface specification now repairs and counts, and it is not yet in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``ant_ltm_in``
+     - 100.0% (23/23)
+     - 100.0% (92/92)
+   * - ``ant_ltm_guide``
+     - 100.0% (50/50)
+     - 100.0% (10/10)
+   * - ``ant_ltm_splat``
+     - 100.0% (28/28)
+     - 100.0% (66/66)
+   * - ``ant_ltm_grid``
+     - 98.0% (49/50)
+     - 100.0% (72/72)
+   * - ``ant_ltm_slice``
+     - 100.0% (57/57)
+     - 100.0% (38/38)
+   * - ``ant_ltm_map``
+     - 100.0% (35/35)
+     - 100.0% (34/34)
+   * - ``ant_ltm_csr``
+     - 100.0% (15/15)
+     - 100.0% (72/72)
+   * - ``ant_ltm_top``
+     - 100.0% (1/1)
+     - 100.0% (2/2)
+
+The one line never reached is the clamp of a negative rounded quotient in ``ant_ltm_grid_div``. It is counted as missed, not excluded.
+
+39 of the 40 cover points were hit: the 27 of the cover checker, the 9 of the input unit's checker and three of the four of the grid builder's checker. ``c_smooth_stall`` (a slicer read in the cycle after a smoothing read of the grid builder) was never hit and is not waived. The builder's steps for a vertex row follow the row's last pair beat and run while the odd line is read out, when the slicer reads nothing. ``ltm_cov_smooth_stall`` aims at it with the widest grid at S = 32 (2016 x 66), zero blanking, input gaps and output back-pressure, and a monitor added to a scratch build (not in the repository) found the closest slicer read 32 cycles after a smoothing read in both seeds.
+
 Formal
 ======
 
@@ -182,7 +232,7 @@ Not covered
 ===========
 
 - The RTL runs of ``ltm-accuracy`` and the tests of ``area_ltm.txt`` depend on the whole RTL. Their results against the finished block are recorded in the known-issues list, not here.
-- Cover points are written as ``cover property`` and are counted only by a build with ``--coverage-user``. ``make ltm-test`` does not report them.
+- Cover points are written as ``cover property`` and are counted only by ``make ltm-coverage``. ``make ltm-test`` does not report them.
 - Frames above 640 x 256 run only in ``ltm_throughput_4k``, ``ltm_area_lr5``, ``ltm_area_lr4`` (1968 wide), the accuracy ramp and the halo scenes at S = 128 (1280 x 256 and 512 x 1280). No test runs 2160 lines.
 - The halo scenes are noise-free. The halo bound on noisy scenes and on edges of less than 8 stops is not checked.
 - A curve table write to the bank a frame is using, and its one-cycle order against a read, is not tested.
