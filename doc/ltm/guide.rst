@@ -26,15 +26,23 @@ L is the log2 of the luma in stops, in unsigned Q5.8 (13 bits), computed as log2
 - Otherwise let e be the position of the leading one of Y_fix (8 to 30) and let m be the 30-bit mantissa below it, m = (Y_fix << (30 - e)) mod 2^30.
 - The segment index is i = m >> 25 (5 bits) and the interpolation fraction is t = (m >> 13) mod 4096 (12 bits). The 13 low bits of m are dropped.
 - The table has 33 entries, T[i] = floor(4096 log2(1 + i/32) + 0.5) for i = 0 to 32, so T[0] = 0 and T[32] = 4096.
-- The fraction is F = ((T[i] + 8) * 4096 + (T[i+1] - T[i]) * t) >> 16, which rounds the interpolated value to 8 fraction bits, half up. F runs from 0 to 256.
+- The interpolated value is X = 4096 T[i] + (T[i+1] - T[i]) * t, in 1/2^24 stop.
+- The fraction is F = (X + 2^15) >> 16, which rounds X to 8 fraction bits, half up. F runs from 0 to 256.
 - L = 256 (e - 8) + F. A fraction of 256 carries into the integer part, so L stays exact.
 
-L is non-decreasing in Y_fix. Against float64, |L / 256 - log2(Y_fix / 256)| < 0.5464 / 256 stop for every Y_fix from 256 to 2^31 - 1, which meets the target of 1/256 stop. The bound is taken over every 17-bit mantissa prefix at both ends of its interval, and the worst segment is i = 1.
+The same X also gives the fine log2 Lf in unsigned Q5.10 (15 bits), which only the map uses:
+
+- Ff = (X + 2^13) >> 14, from 0 to 1024, and Lf = 1024 (e - 8) + Ff.
+- If Y_fix < 256, Lf = 0.
+
+Lf is rounded from X on its own, so it is not always 4 L. The splat and the slice coordinates use L, and the map's exponent path uses Lf.
+
+L and Lf are non-decreasing in Y_fix. Against float64, |L / 256 - log2(Y_fix / 256)| < 0.5464 / 256 stop and |Lf / 1024 - log2(Y_fix / 256)| < 0.172 / 256 stop for every Y_fix from 256 to 2^31 - 1, which meets the target of 1/256 stop. The bounds are taken over every 17-bit mantissa prefix at both ends of its interval, and the worst segment is i = 1 for both.
 
 Pixel log2
 ~~~~~~~~~~
 
-The map needs the log2 of each pixel p of ``pix_top``. It is the function above applied to Y_fix = 256 p, so a pixel of code 0 or 1 gives 0, and a flat quad of value p has L equal to the pixel log2 of each of its pixels. The pixel log2 is taken on pair beats (the even line) and on odd beats (the odd line) alike.
+The map needs the log2 of each pixel p of ``pix_top``. It is the fine log2 Lf above applied to Y_fix = 256 p, in Q5.10, so a pixel of code 0 or 1 gives 0, and a flat quad of value p has Lf equal to the pixel log2 of each of its pixels. The pixel log2 is taken on pair beats (the even line) and on odd beats (the odd line) alike.
 
 Parameters
 ~~~~~~~~~~

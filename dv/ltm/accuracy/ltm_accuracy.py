@@ -192,7 +192,7 @@ def check_accuracy(scene, model, floats, l_tally, out_tally, figures):
         l_bad = l_err > L_BOUND
         l_tally.add(np.count_nonzero(~l_bad), np.count_nonzero(l_bad))
         figures["l_worst"] = max(figures["l_worst"], float(l_err.max()))
-        figures["b_worst"] = max(figures["b_worst"], float(np.abs(m["b"] / 256.0 - b).max()))
+        figures["b_worst"] = max(figures["b_worst"], float(np.abs(m["b"] / 1024.0 - b).max()))
 
         diff = np.abs(m["out"] - out)
         allowed = np.maximum(OUT_REL * out, 1.0)
@@ -209,7 +209,7 @@ def check_accuracy(scene, model, floats, l_tally, out_tally, figures):
             figures["out_worst_at"] = ("%s frame %d pixel (%d, %d): model %d, float64 %.2f, "
                                        "L %.4f / %.4f, B %.4f / %.4f" % (
                                            scene.name, n, idx[1], idx[0], m["out"][idx], out[idx],
-                                           m["l"][quad] / 256, l[quad], m["b"][quad] / 256,
+                                           m["l"][quad] / 256, l[quad], m["b"][quad] / 1024,
                                            b[quad]))
         if np.any(bad):
             idx = np.argwhere(bad)[0]

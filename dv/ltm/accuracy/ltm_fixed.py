@@ -10,8 +10,8 @@ EXP_TABLE = np.array([int(np.floor(2.0 ** (15 + f / 256) + 0.5)) for f in range(
                      dtype=np.int64)
 
 
-def log2_fix(y):
-    """Q5.8 log2(y / 256) by leading one, 33-entry table and interpolation."""
+def log2_fix(y, frac=8):
+    """Q5.8 (or Q5.10) log2(y / 256) by leading one, 33-entry table and interpolation."""
     y = np.asarray(y, dtype=np.int64)
     safe = np.maximum(y, 256)
     e = np.floor(np.log2(safe.astype(float))).astype(np.int64)
@@ -21,8 +21,9 @@ def log2_fix(y):
     m = (safe << (30 - e)) & ((1 << 30) - 1)
     i = m >> 25
     t = (m >> 13) & 4095
-    f = ((LOG_TABLE[i] + 8) * 4096 + (LOG_TABLE[i + 1] - LOG_TABLE[i]) * t) >> 16
-    return np.where(y < 256, 0, 256 * (e - 8) + f)
+    x = LOG_TABLE[i] * 4096 + (LOG_TABLE[i + 1] - LOG_TABLE[i]) * t
+    f = (x + (1 << (23 - frac))) >> (24 - frac)
+    return np.where(y < 256, 0, ((e - 8) << frac) + f)
 
 
 def luma_fix(q, s):
@@ -100,7 +101,7 @@ def slice_grid(grid, l, s):
         return (256 * a + wx * (vz(1, dy) - a) + 128) >> 8
 
     a = vx(0)
-    return (256 * a + wy * (vx(1) - a) + 2048) >> 12
+    return (256 * a + wy * (vx(1) - a) + 512) >> 10
 
 
 def exp2_fix(e):
@@ -118,7 +119,9 @@ class FixedLtm:
 
     def run(self, pixels, s, curve):
         q = ltm_float.quads(pixels)
-        l = log2_fix(luma_fix(q, s))
+        y = luma_fix(q, s)
+        l = log2_fix(y)
+        fine = log2_fix(y, 10)
 
         if self.last_built is not None and self.last_built.geometry == s.geometry():
             self.active = self.last_built
@@ -126,20 +129,20 @@ class FixedLtm:
             self.active = None
         grid_valid = self.active is not None
 
-        b = slice_grid(self.active, l, s) if (s.local and grid_valid) else l.copy()
+        b = slice_grid(self.active, l, s) if (s.local and grid_valid) else fine.copy()
         self.last_built = build(l, s, self.active)
 
         c = np.asarray(curve, dtype=np.int64)
-        i = b >> 6
-        f = b & 63
+        i = b >> 8
+        f = b & 255
         high = i >= 80
         i = np.where(high, 80, i)
         f = np.where(high, 0, f)
         c1 = c[np.minimum(i + 1, 80)]
         k = min(s.k, 256)
-        out_log = (64 * c[i] + f * (c1 - c[i]) + k * (l - b) + 32) >> 6
-        d = np.clip(out_log - l, -32768, 32767)
-        exponent = d[..., None] + log2_fix(256 * q)
+        out_log = (256 * c[i] + f * (c1 - c[i]) + k * (fine - b) + 32) >> 6
+        d = np.clip(out_log - fine, -32768, 32767)
+        exponent = (d[..., None] + log2_fix(256 * q, 10) + 2) >> 2
         out_q = exp2_fix(exponent)
         out = np.empty(np.asarray(pixels).shape, dtype=np.int64)
         out[0::2, 0::2] = out_q[..., 0]
