@@ -63,7 +63,7 @@ localparam integer LTM_CURVE_IDX_W = 7;
 localparam integer LTM_CURVE_W = 12;  // unsigned Q4.8 output log2
 localparam integer LTM_K_W = 9;  // detail gain, 1/64 steps, 0 to 256
 localparam integer LTM_RATE_W = 9;  // temporal rate, 1/256 steps, 0 to 256
-localparam integer LTM_ODD_W = 16;  // stored out_log - L, signed Q7.8
+localparam integer LTM_ODD_W = 16;  // stored out_log - Lf, signed Q5.10
 
 // INTERNAL BEAT KINDS
 // A pair beat carries the even line with the odd line below it and emits the even line. An odd
@@ -114,6 +114,11 @@ localparam integer LTM_IN_WORDS = LTM_MAX_BEATS / 2;  // words per buffered line
 localparam integer LTM_IN_ADDR_W = 9;
 localparam integer LTM_IN_DEPTH = 4;  // beats between a credit and the pair buffer output
 localparam integer LTM_IN_OCC_W = 3;
+
+// FINE LOG FORMAT
+// Unsigned Q5.10 log2 of the map's exponent path: Lf, the pixel log2 and B.
+localparam integer LTM_LOGF_W = 15;
+localparam integer LTM_LOGF_FRAC = 10;
 
 // GRID BUILD
 localparam integer LTM_GRID_RD_LAT = 2;  // cycles from ltm_slice_rd_en to ltm_grid_rd_upper/lower

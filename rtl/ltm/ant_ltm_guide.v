@@ -11,6 +11,7 @@ module ant_ltm_guide (
     ltm_guide_valid,
     ltm_guide_sb,
     ltm_guide_l,
+    ltm_guide_lf,
     ltm_guide_lp
 );
 
@@ -43,7 +44,8 @@ module ant_ltm_guide (
   output wire ltm_guide_valid;
   output wire [LTM_SB_W-1:0] ltm_guide_sb;
   output wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_guide_l;
-  output wire [LTM_LANES*LTM_LOG_W-1:0] ltm_guide_lp;
+  output wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_guide_lf;
+  output wire [LTM_LANES*LTM_LOGF_W-1:0] ltm_guide_lp;
 
   // STREAM DELAY
   reg [Lat:1] valid_q;
@@ -111,14 +113,19 @@ module ant_ltm_guide (
 
       ant_ltm_guide_log2 u_log2 (
           .clk  (clk),
-          .log_y(quad_y),
-          .log_l(ltm_guide_l[quad*LTM_LOG_W+:LTM_LOG_W])
+          .log_y (quad_y),
+          .log_l (ltm_guide_l[quad*LTM_LOG_W+:LTM_LOG_W]),
+          .log_lf(ltm_guide_lf[quad*LTM_LOGF_W+:LTM_LOGF_W])
       );
     end
 
     // PIXEL LOG2
     for (lane = 0; lane < LTM_LANES; lane = lane + 1) begin : g_lane
       wire [LTM_Y_FIX_W-1:0] pix_y;
+      // The map takes the pixel log2 in Q5.10 only.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LTM_LOG_W-1:0] pix_l;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign pix_y = {
         {(LTM_Y_FIX_W - LTM_PIX_W - LTM_LOG_FRAC) {1'b0}},
@@ -128,8 +135,9 @@ module ant_ltm_guide (
 
       ant_ltm_guide_log2 u_log2 (
           .clk  (clk),
-          .log_y(pix_y),
-          .log_l(ltm_guide_lp[lane*LTM_LOG_W+:LTM_LOG_W])
+          .log_y (pix_y),
+          .log_l (pix_l),
+          .log_lf(ltm_guide_lp[lane*LTM_LOGF_W+:LTM_LOGF_W])
       );
     end
   endgenerate

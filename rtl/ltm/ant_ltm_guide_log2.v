@@ -1,8 +1,9 @@
-// Log2 of a luma in 1/256 code steps, as unsigned Q5.8 stops above one code.
+// Log2 of a luma in 1/256 code steps, as unsigned Q5.8 and Q5.10 stops above one code.
 module ant_ltm_guide_log2 (
     clk,
     log_y,
-    log_l
+    log_l,
+    log_lf
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -22,6 +23,7 @@ module ant_ltm_guide_log2 (
   input wire clk;
   input wire [LTM_Y_FIX_W-1:0] log_y;
   output wire [LTM_LOG_W-1:0] log_l;
+  output wire [LTM_LOGF_W-1:0] log_lf;
 
   function [TableW-1:0] log_table;
     input [SegW:0] index;
@@ -107,13 +109,14 @@ module ant_ltm_guide_log2 (
   end
 
   // TABLE
-  // The rounding constant (8 in 1/4096 stop) and the integer part ride on the base entry.
+  // The rounding constants (8 and 2 in 1/4096 stop) and the integer part ride on the base entry.
   wire [TableW-1:0] entry_low;
   /* verilator lint_off UNUSEDSIGNAL */
   // Neighbouring entries differ by less than 256, so the step needs their low bits only.
   wire [TableW-1:0] entry_high;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [BaseW-1:0] base_s3;
+  reg [BaseW-1:0] base_fine_s3;
   reg [DiffW-1:0] diff_s3;
   reg [FracW-1:0] frac_s3;
   reg below_s3;
@@ -122,36 +125,44 @@ module ant_ltm_guide_log2 (
   assign entry_high = log_table({1'b0, seg_s2} + 1'b1);
 
   always @(posedge clk) begin
-    base_s3  <= {exp_s2, {FracW{1'b0}}} + {{(BaseW - TableW) {1'b0}}, entry_low} + 'd8;
-    diff_s3  <= entry_high[DiffW-1:0] - entry_low[DiffW-1:0];
-    frac_s3  <= frac_s2;
-    below_s3 <= below_s2;
+    base_s3      <= {exp_s2, {FracW{1'b0}}} + {{(BaseW - TableW) {1'b0}}, entry_low} + 'd8;
+    base_fine_s3 <= {exp_s2, {FracW{1'b0}}} + {{(BaseW - TableW) {1'b0}}, entry_low} + 'd2;
+    diff_s3      <= entry_high[DiffW-1:0] - entry_low[DiffW-1:0];
+    frac_s3      <= frac_s2;
+    below_s3     <= below_s2;
   end
 
   // INTERPOLATE
   reg [BaseW-1:0] base_s4;
+  reg [BaseW-1:0] base_fine_s4;
   reg [DiffW+FracW-1:0] step_s4;
   reg below_s4;
 
   always @(posedge clk) begin
-    base_s4  <= base_s3;
-    step_s4  <= diff_s3 * frac_s3;
-    below_s4 <= below_s3;
+    base_s4      <= base_s3;
+    base_fine_s4 <= base_fine_s3;
+    step_s4      <= diff_s3 * frac_s3;
+    below_s4     <= below_s3;
   end
 
   // ROUND
   /* verilator lint_off UNUSEDSIGNAL */
-  // The sum stays below 2^29, and its 16 low bits are rounded away.
+  // The sums stay below 2^29, and their 16 or 14 low bits are rounded away.
   wire [SumW-1:0] sum_d;
+  wire [SumW-1:0] sum_fine_d;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [LTM_LOG_W-1:0] log_l_s5;
+  reg [LTM_LOGF_W-1:0] log_lf_s5;
 
   assign sum_d = {base_s4, {FracW{1'b0}}} + {{(SumW - DiffW - FracW) {1'b0}}, step_s4};
+  assign sum_fine_d = {base_fine_s4, {FracW{1'b0}}} + {{(SumW - DiffW - FracW) {1'b0}}, step_s4};
 
   always @(posedge clk) begin
-    log_l_s5 <= below_s4 ? {LTM_LOG_W{1'b0}} : sum_d[2*FracW-LTM_LOG_FRAC+:LTM_LOG_W];
+    log_l_s5  <= below_s4 ? {LTM_LOG_W{1'b0}} : sum_d[2*FracW-LTM_LOG_FRAC+:LTM_LOG_W];
+    log_lf_s5 <= below_s4 ? {LTM_LOGF_W{1'b0}} : sum_fine_d[2*FracW-LTM_LOGF_FRAC+:LTM_LOGF_W];
   end
 
-  assign log_l = log_l_s5;
+  assign log_l  = log_l_s5;
+  assign log_lf = log_lf_s5;
 
 endmodule

@@ -42,9 +42,9 @@ module ant_ltm_map (
   // Slice stream; the beat reaches the FIFO MapLatency (13) cycles after ltm_slice_valid
   input wire ltm_slice_valid;
   input wire [LTM_SB_W-1:0] ltm_slice_sb;
-  input wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_l;
-  input wire [LTM_LANES*LTM_LOG_W-1:0] ltm_slice_lp;
-  input wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_b;
+  input wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_l;
+  input wire [LTM_LANES*LTM_LOGF_W-1:0] ltm_slice_lp;
+  input wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_b;
   // High in the cycle the last beat of a frame enters the FIFO
   output wire ltm_map_frame_done;
   output wire m_axis_tvalid;
@@ -58,6 +58,7 @@ module ant_ltm_map (
   localparam integer ExpStage = 10;  // exponent per pixel
   localparam integer MapLatency = 13;  // FIFO push
   localparam integer ExpW = 18;
+  localparam integer FineExpW = ExpW + 2;
   localparam integer FifoW = LTM_OUT_BEAT_W + LTM_TUSER_OUT_W + 1;
   localparam integer CountW = $clog2(FIFO_DEPTH + 1);
   localparam integer OccW = CountW + 1;
@@ -68,7 +69,7 @@ module ant_ltm_map (
   // BEAT DELAY
   reg                           map_valid_d[1:MapLatency];
   reg [           LTM_SB_W-1:0] map_sb_d   [1:MapLatency];
-  reg [LTM_LANES*LTM_LOG_W-1:0] map_lp_d   [1:ExpStage-1];
+  reg [LTM_LANES*LTM_LOGF_W-1:0] map_lp_d  [1:ExpStage-1];
 
   always @(posedge clk or negedge rst_n) begin : beat_valid
     integer stage;
@@ -119,8 +120,8 @@ module ant_ltm_map (
           .ltm_csr_curve(ltm_csr_curve),
           .quad_bank    (map_cfg[LTM_CFG_CURVE_BANK]),
           .quad_k       (map_k),
-          .quad_l       (ltm_slice_l[quad_index*LTM_LOG_W+:LTM_LOG_W]),
-          .quad_b       (ltm_slice_b[quad_index*LTM_LOG_W+:LTM_LOG_W]),
+          .quad_l       (ltm_slice_l[quad_index*LTM_LOGF_W+:LTM_LOGF_W]),
+          .quad_b       (ltm_slice_b[quad_index*LTM_LOGF_W+:LTM_LOGF_W]),
           .quad_d       (map_quad_d[quad_index])
       );
     end
@@ -162,15 +163,29 @@ module ant_ltm_map (
   end
 
   // PIXEL EXPONENTS
+  // The Q.10 sum is rounded half up to the Q.8 exponent of the 2^x table.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FineExpW-1:0] map_e_fine[0:LTM_LANES-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [ExpW-1:0] map_e_q10[0:LTM_LANES-1];
+
+  always @(*) begin : pixel_sums
+    integer lane;
+
+    for (lane = 0; lane < LTM_LANES; lane = lane + 1) begin
+      map_e_fine[lane] = {
+        {(FineExpW - LTM_ODD_W) {map_gain_q9[(lane/2)*LTM_ODD_W+LTM_ODD_W-1]}},
+        map_gain_q9[(lane/2)*LTM_ODD_W+:LTM_ODD_W]
+      } + {{(FineExpW - LTM_LOGF_W) {1'b0}}, map_lp_d[ExpStage-1][lane*LTM_LOGF_W+:LTM_LOGF_W]} +
+          {{(FineExpW - 2) {1'b0}}, 2'd2};
+    end
+  end
 
   always @(posedge clk) begin : pixel_exponents
     integer lane;
 
     for (lane = 0; lane < LTM_LANES; lane = lane + 1) begin
-      map_e_q10[lane] <= {{(ExpW - LTM_ODD_W) {map_gain_q9[(lane/2)*LTM_ODD_W+LTM_ODD_W-1]}},
-                          map_gain_q9[(lane/2)*LTM_ODD_W+:LTM_ODD_W]} +
-          {{(ExpW - LTM_LOG_W) {1'b0}}, map_lp_d[ExpStage-1][lane*LTM_LOG_W+:LTM_LOG_W]};
+      map_e_q10[lane] <= map_e_fine[lane][FineExpW-1:2];
     end
   end
 

@@ -7,6 +7,7 @@ module ant_ltm_slice (
     ltm_guide_valid,
     ltm_guide_sb,
     ltm_guide_l,
+    ltm_guide_lf,
     ltm_guide_lp,
     ltm_slice_sof,
     ltm_slice_par,
@@ -42,7 +43,8 @@ module ant_ltm_slice (
   input wire ltm_guide_valid;
   input wire [LTM_SB_W-1:0] ltm_guide_sb;
   input wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_guide_l;
-  input wire [LTM_LANES*LTM_LOG_W-1:0] ltm_guide_lp;
+  input wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_guide_lf;
+  input wire [LTM_LANES*LTM_LOGF_W-1:0] ltm_guide_lp;
   // Frame markers in stream order. The grid decides the swap on ltm_slice_sof and answers
   // with ltm_grid_valid for that frame from the next cycle on.
   output wire ltm_slice_sof;
@@ -59,9 +61,9 @@ module ant_ltm_slice (
   // Slice stream, the guide stream delayed by SliceLatency cycles (16 + GRID_RD_LAT)
   output wire ltm_slice_valid;
   output wire [LTM_SB_W-1:0] ltm_slice_sb;
-  output wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_l;
-  output wire [LTM_LANES*LTM_LOG_W-1:0] ltm_slice_lp;
-  output wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_b;
+  output wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_l;
+  output wire [LTM_LANES*LTM_LOGF_W-1:0] ltm_slice_lp;
+  output wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_b;
 
   // PIPELINE SHAPE
   // The first quad of a line needs two column fetches that start one cycle after its frame
@@ -69,7 +71,8 @@ module ant_ltm_slice (
   localparam integer ReadStage = 5 + GRID_RD_LAT;
   localparam integer SliceLatency = ReadStage + 11;
   localparam integer LTotalW = LTM_QUADS * LTM_LOG_W;
-  localparam integer LpTotalW = LTM_LANES * LTM_LOG_W;
+  localparam integer LfTotalW = LTM_QUADS * LTM_LOGF_W;
+  localparam integer LpTotalW = LTM_LANES * LTM_LOGF_W;
   localparam integer Slots = 3;
   localparam [0:0] KindPair = LTM_KIND_PAIR[0:0];
 
@@ -77,6 +80,7 @@ module ant_ltm_slice (
   reg                slice_valid_s1;
   reg [LTM_SB_W-1:0] slice_sb_s1;
   reg [ LTotalW-1:0] slice_l_s1;
+  reg [LfTotalW-1:0] slice_lf_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,6 +93,7 @@ module ant_ltm_slice (
   always @(posedge clk) begin
     slice_sb_s1 <= ltm_guide_sb;
     slice_l_s1  <= ltm_guide_l;
+    slice_lf_s1 <= ltm_guide_lf;
   end
 
   // BEAT GEOMETRY
@@ -310,10 +315,10 @@ module ant_ltm_slice (
   end
 
   // BEAT DELAY
-  // The beat itself, its L and its quad fields ride along to the stages that use them.
+  // The beat itself, its fine L and its quad fields ride along to the stages that use them.
   reg                 slice_valid_d[2:SliceLatency];
   reg [ LTM_SB_W-1:0] slice_sb_d   [2:SliceLatency];
-  reg [  LTotalW-1:0] slice_l_d    [2:SliceLatency];
+  reg [ LfTotalW-1:0] slice_l_d    [2:SliceLatency];
   reg [ LpTotalW-1:0] slice_lp_d   [1:SliceLatency];
   reg [          1:0] slice_slot_d [   2:ReadStage];
   reg                 slice_local_d[3:SliceLatency];
@@ -344,7 +349,7 @@ module ant_ltm_slice (
 
     slice_lp_d[1] <= ltm_guide_lp;
     slice_sb_d[2] <= slice_sb_s1;
-    slice_l_d[2] <= slice_l_s1;
+    slice_l_d[2] <= slice_lf_s1;
     slice_slot_d[2] <= slice_slot_s1;
     slice_local_d[3] <= slice_local_s2;
     slice_wy_d[3] <= slice_wy_s2;
@@ -390,7 +395,7 @@ module ant_ltm_slice (
   assign slice_hi_slot = (slice_lo_slot == 2'd2) ? 2'd0 : slice_lo_slot + 2'd1;
 
   // INTERPOLATION
-  wire [LTM_LOG_W-1:0] slice_quad_b[0:LTM_QUADS-1];
+  wire [LTM_LOGF_W-1:0] slice_quad_b[0:LTM_QUADS-1];
 
   genvar quad_index;
 
@@ -413,8 +418,8 @@ module ant_ltm_slice (
   endgenerate
 
   // BASE SELECT
-  // Global mode and a frame without a valid grid take B = L.
-  reg [LTotalW-1:0] slice_b_q;
+  // Global mode and a frame without a valid grid take B = Lf.
+  reg [LfTotalW-1:0] slice_b_q;
   wire slice_use_grid;
 
   assign slice_use_grid = slice_local_d[SliceLatency-1] && slice_grid_ok_q;
@@ -423,8 +428,8 @@ module ant_ltm_slice (
     integer quad;
 
     for (quad = 0; quad < LTM_QUADS; quad = quad + 1) begin
-      slice_b_q[quad*LTM_LOG_W+:LTM_LOG_W] <= slice_use_grid ? slice_quad_b[quad] :
-          slice_l_d[SliceLatency-1][quad*LTM_LOG_W+:LTM_LOG_W];
+      slice_b_q[quad*LTM_LOGF_W+:LTM_LOGF_W] <= slice_use_grid ? slice_quad_b[quad] :
+          slice_l_d[SliceLatency-1][quad*LTM_LOGF_W+:LTM_LOGF_W];
     end
   end
 

@@ -28,7 +28,7 @@ module ant_ltm_slice_quad (
   input wire [8:0] quad_wz;  // 1/512
   input wire [7:0] quad_wx;  // 1/256
   input wire [7:0] quad_wy;  // 1/256
-  output wire [LTM_LOG_W-1:0] quad_b;
+  output wire [LTM_LOGF_W-1:0] quad_b;
 
   // Q5.12 intermediate values
   localparam integer FineW = LTM_LOG_W + 4;
@@ -182,7 +182,7 @@ module ant_ltm_slice_quad (
   reg [      7:0] quad_wy_q8;
 
   always @(posedge clk) begin
-    quad_base_q8 <= quad_vx_q7[0] + {{(FineW - 4) {1'b0}}, 4'd8};
+    quad_base_q8 <= quad_vx_q7[0] + {{(FineW - 4) {1'b0}}, 4'd2};
     quad_dy_q8   <= {1'b0, quad_vx_q7[1]} - {1'b0, quad_vx_q7[0]};
     quad_wy_q8   <= quad_wy_q7;
   end
@@ -197,16 +197,16 @@ module ant_ltm_slice_quad (
   end
 
   // Y RESULT
-  // The sum lies in 0 to 8191.5 times 4096 and the result keeps bits 24:12.
+  // The sum lies in 0 to 8191.125 times 4096 and the result keeps bits 24:10.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [26:0] quad_sy;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [LTM_LOG_W-1:0] quad_b_q10;
+  reg [LTM_LOGF_W-1:0] quad_b_q10;
 
   assign quad_sy = {2'b00, quad_base_q9, 8'd0} + quad_py_q9;
 
   always @(posedge clk) begin
-    quad_b_q10 <= quad_sy[FineW+7:12];
+    quad_b_q10 <= quad_sy[FineW+7:10];
   end
 
   assign quad_b = quad_b_q10;

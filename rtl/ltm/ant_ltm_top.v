@@ -112,7 +112,8 @@ module ant_ltm_top (
   wire ltm_guide_valid;
   wire [LTM_SB_W-1:0] ltm_guide_sb;
   wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_guide_l;
-  wire [LTM_LANES*LTM_LOG_W-1:0] ltm_guide_lp;
+  wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_guide_lf;
+  wire [LTM_LANES*LTM_LOGF_W-1:0] ltm_guide_lp;
 
   ant_ltm_guide u_guide (
       .clk              (clk),
@@ -126,6 +127,7 @@ module ant_ltm_top (
       .ltm_guide_valid  (ltm_guide_valid),
       .ltm_guide_sb     (ltm_guide_sb),
       .ltm_guide_l      (ltm_guide_l),
+      .ltm_guide_lf     (ltm_guide_lf),
       .ltm_guide_lp     (ltm_guide_lp)
   );
 
@@ -211,9 +213,9 @@ module ant_ltm_top (
   // SLICE
   wire ltm_slice_valid;
   wire [LTM_SB_W-1:0] ltm_slice_sb;
-  wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_l;
-  wire [LTM_LANES*LTM_LOG_W-1:0] ltm_slice_lp;
-  wire [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_b;
+  wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_l;
+  wire [LTM_LANES*LTM_LOGF_W-1:0] ltm_slice_lp;
+  wire [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_b;
 
   ant_ltm_slice u_slice (
       .clk              (clk),
@@ -223,6 +225,7 @@ module ant_ltm_top (
       .ltm_guide_valid  (ltm_guide_valid),
       .ltm_guide_sb     (ltm_guide_sb),
       .ltm_guide_l      (ltm_guide_l),
+      .ltm_guide_lf     (ltm_guide_lf),
       .ltm_guide_lp     (ltm_guide_lp),
       .ltm_slice_sof    (ltm_slice_sof),
       .ltm_slice_par    (ltm_slice_par),

@@ -103,7 +103,7 @@ module ant_ltm_harness;
         l[j] = ant_ltm_math::quad_log(quad, model.cur.cfg);
         if (c.local_mode && model.cur.active != null)
           base[j] = model.cur.active.slice(2 * j, 2 * k, l[j], model.cur.cfg);
-        else base[j] = l[j];
+        else base[j] = ant_ltm_math::quad_log_fine(quad, model.cur.cfg);
       end
       $fwrite(out_file, "L %0d", k);
       for (int j = 0; j < width / 2; j++) $fwrite(out_file, " %0d", l[j]);

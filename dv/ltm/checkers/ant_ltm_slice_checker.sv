@@ -41,8 +41,8 @@ module ant_ltm_slice_checker #(
   input logic [LTM_GY_W-1:0] ltm_slice_rd_row;
   input logic ltm_slice_valid;
   input logic [LTM_SB_W-1:0] ltm_slice_sb;
-  input logic [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_l;
-  input logic [LTM_QUADS*LTM_LOG_W-1:0] ltm_slice_b;
+  input logic [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_l;
+  input logic [LTM_QUADS*LTM_LOGF_W-1:0] ltm_slice_b;
   // internals
   input logic slice_grid_ok_q;
 

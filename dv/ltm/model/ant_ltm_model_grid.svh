@@ -4,6 +4,7 @@ class ant_ltm_grid;
   int frame;
   int value[LTM_GRID_X_MAX][LTM_GRID_Y_MAX][LTM_BINS];  // unsigned Q5.8
 
+  // L in Q5.8, B in Q5.10
   function int slice(int x, int y, int l, ant_ltm_cfg c);
     int s = 5 + c.s_sel;
     int w = c.bw_shift();
@@ -36,7 +37,7 @@ class ant_ltm_grid;
       vz[i][j] = (512 * a + wz * (b - a) + 16) >>> 5;
     end
     for (int j = 0; j < 2; j++) vx[j] = (256 * vz[0][j] + wx * (vz[1][j] - vz[0][j]) + 128) >>> 8;
-    return (256 * vx[0] + wy * (vx[1] - vx[0]) + 2048) >>> 12;
+    return (256 * vx[0] + wy * (vx[1] - vx[0]) + 512) >>> 10;
   endfunction
 endclass
 

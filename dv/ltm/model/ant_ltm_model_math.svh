@@ -13,12 +13,14 @@ class ant_ltm_math;
   endfunction
 
   // LOG2
-  // Q5.8 log2(y / 256) by leading one, 33-entry table and linear interpolation
-  static function int log2_fix(longint unsigned y);
+  // Q5.8 (frac 8) or Q5.10 (frac 10) log2(y / 256) by leading one, 33-entry table and
+  // linear interpolation
+  static function int log2_fix(longint unsigned y, int frac = LTM_LOG_FRAC);
     int e;
     longint unsigned m;
     int i;
     int t;
+    longint x;
     int f;
     make_tables();
     if (y < 256) return 0;
@@ -31,12 +33,14 @@ class ant_ltm_math;
     m = (y << (30 - e)) & 64'h3FFF_FFFF;
     i = int'(m >> 25);
     t = int'((m >> 13) & 64'hFFF);
-    f = ((log_table[i] + 8) * 4096 + (log_table[i+1] - log_table[i]) * t) >>> 16;
-    return 256 * (e - 8) + f;
+    x = longint'(log_table[i]) * 4096 + longint'(log_table[i+1] - log_table[i]) * t;
+    f = int'((x + (longint'(1) << (23 - frac))) >>> (24 - frac));
+    return ((e - 8) << frac) + f;
   endfunction
 
+  // Fine Q5.10 log2 of a pixel, as the map uses it
   static function int pixel_log2(int p);
-    return log2_fix(longint'(p) * 256);
+    return log2_fix(longint'(p) * 256, LTM_LOGF_FRAC);
   endfunction
 
   // LUMA
@@ -51,6 +55,10 @@ class ant_ltm_math;
 
   static function int quad_log(int q[4], ant_ltm_cfg c);
     return log2_fix(luma_fix(q, c));
+  endfunction
+
+  static function int quad_log_fine(int q[4], ant_ltm_cfg c);
+    return log2_fix(luma_fix(q, c), LTM_LOGF_FRAC);
   endfunction
 
   // SPLAT
@@ -68,10 +76,10 @@ class ant_ltm_math;
   endfunction
 
   // CURVE AND DETAIL
-  // Returns d = clamp(out_log - L) as signed Q7.8.
+  // B and Lf in Q5.10. Returns d = clamp(out_log - Lf) as signed Q5.10.
   static function int log_gain(int b, int l, int k, bit [LTM_CURVE_W-1:0] curve[LTM_CURVE_N]);
-    int i = b >> 6;
-    int f = b & 63;
+    int i = b >> 8;
+    int f = b & 255;
     int c0;
     int c1;
     int out_log;
@@ -82,7 +90,7 @@ class ant_ltm_math;
     end
     c0 = int'(curve[i]);
     c1 = (i < LTM_CURVE_N - 1) ? int'(curve[i+1]) : c0;
-    out_log = (64 * c0 + f * (c1 - c0) + k * (l - b) + 32) >>> 6;
+    out_log = (256 * c0 + f * (c1 - c0) + k * (l - b) + 32) >>> 6;
     d = out_log - l;
     if (d < -32768) d = -32768;
     if (d > 32767) d = 32767;
@@ -101,7 +109,8 @@ class ant_ltm_math;
     return (exp_table[f] + (1 << (14 - n))) >> (15 - n);
   endfunction
 
+  // The Q.10 exponent is rounded half up to Q.8.
   static function int out_pixel(int d, int p);
-    return exp2_out(d + pixel_log2(p));
+    return exp2_out((d + pixel_log2(p) + 2) >>> 2);
   endfunction
 endclass

@@ -48,8 +48,8 @@ class ant_ltm_model;
   bit [LTM_BEAT_W-1:0] even_buf[];
   bit even_repaired;
   bit [LTM_CARRY_W-1:0] even_carry;
-  int odd_gain[];  // d of every quad of the line pair, signed Q7.8
-  int odd_gain_global[];  // the same with B = L
+  int odd_gain[];  // d of every quad of the line pair, signed Q5.10
+  int odd_gain_global[];  // the same with B = Lf
   int idle;
 
   function new();
@@ -246,6 +246,7 @@ class ant_ltm_model;
     for (int q = 0; q < LTM_QUADS; q++) begin
       int pix[4];
       int l;
+      int lf;
       int base;
       int j = 2 * b + q;
       pix[0] = pixel(top, 2 * q);
@@ -253,16 +254,17 @@ class ant_ltm_model;
       pix[2] = pixel(bot, 2 * q);
       pix[3] = pixel(bot, 2 * q + 1);
       l = ant_ltm_math::quad_log(pix, c);
+      lf = ant_ltm_math::quad_log_fine(pix, c);
       cur.splat.add(2 * j, 2 * k, l, c);
       if (c.local_mode && cur.active != null) begin
         base = cur.active.slice(2 * j, 2 * k, l, c);
         local_quads++;
-        if (base != l) local_quads_moved++;
-      end else base = l;
-      odd_gain[j] = ant_ltm_math::log_gain(base, l, c.k, cur.curve);
+        if (base != lf) local_quads_moved++;
+      end else base = lf;
+      odd_gain[j] = ant_ltm_math::log_gain(base, lf, c.k, cur.curve);
       out[LTM_OUT_PIX_W*(2*q)+:LTM_OUT_PIX_W] = 12'(ant_ltm_math::out_pixel(odd_gain[j], pix[0]));
       out[LTM_OUT_PIX_W*(2*q+1)+:LTM_OUT_PIX_W] = 12'(ant_ltm_math::out_pixel(odd_gain[j], pix[1]));
-      odd_gain_global[j] = ant_ltm_math::log_gain(l, l, c.k, cur.curve);
+      odd_gain_global[j] = ant_ltm_math::log_gain(lf, lf, c.k, cur.curve);
       for (int n = 0; n < 2; n++)
       out_global[LTM_OUT_PIX_W*(2*q+n)+:LTM_OUT_PIX_W] =
           12'(ant_ltm_math::out_pixel(odd_gain_global[j], pix[n]));

@@ -73,8 +73,8 @@ class test_ltm_model_arith extends ant_ltm_test;
       int l;
       int out;
       q = '{p, p, p, p};
-      l = ant_ltm_math::quad_log(q, c);
-      expect_true(l == ant_ltm_math::pixel_log2(p), $sformatf("flat quad %0d: L differs from log2 p", p));
+      l = ant_ltm_math::quad_log_fine(q, c);
+      expect_true(l == ant_ltm_math::pixel_log2(p), $sformatf("flat quad %0d: Lf differs from log2 p", p));
       out = ant_ltm_math::out_pixel(ant_ltm_math::log_gain(l, l, c.k, curve), p);
       if (out < prev) expect_true(0, $sformatf("global ramp falls at %0d: %0d after %0d", p, out, prev));
       prev = out;
@@ -112,9 +112,9 @@ class test_ltm_model_arith extends ant_ltm_test;
         if (v < lo) lo = v;
         if (v > hi) hi = v;
       end
-      expect_true(b >= lo && b <= hi, $sformatf("slice %0d outside %0d to %0d", b, lo, hi));
+      expect_true(b >= 4 * lo && b <= 4 * hi, $sformatf("slice %0d outside %0d to %0d", b, 4 * lo, 4 * hi));
       if (x % s == 0 && y % s == 0 && l >= c.lfloor && ((l - c.lfloor) % c.bw_log()) == 0)
-        expect_true(b == g.value[x/s][y/s][z0], "slice on a vertex");
+        expect_true(b == 4 * g.value[x/s][y/s][z0], "slice on a vertex");
     end
   endfunction
 
