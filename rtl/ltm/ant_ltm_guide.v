@@ -112,9 +112,9 @@ module ant_ltm_guide (
       );
 
       ant_ltm_guide_log2 u_log2 (
-          .clk  (clk),
-          .log_y (quad_y),
-          .log_l (ltm_guide_l[quad*LTM_LOG_W+:LTM_LOG_W]),
+          .clk(clk),
+          .log_y(quad_y),
+          .log_l(ltm_guide_l[quad*LTM_LOG_W+:LTM_LOG_W]),
           .log_lf(ltm_guide_lf[quad*LTM_LOGF_W+:LTM_LOGF_W])
       );
     end
@@ -124,7 +124,7 @@ module ant_ltm_guide (
       wire [LTM_Y_FIX_W-1:0] pix_y;
       // The map takes the pixel log2 in Q5.10 only.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [LTM_LOG_W-1:0] pix_l;
+      wire [  LTM_LOG_W-1:0] pix_l;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign pix_y = {
@@ -134,9 +134,9 @@ module ant_ltm_guide (
       };
 
       ant_ltm_guide_log2 u_log2 (
-          .clk  (clk),
-          .log_y (pix_y),
-          .log_l (pix_l),
+          .clk(clk),
+          .log_y(pix_y),
+          .log_l(pix_l),
           .log_lf(ltm_guide_lp[lane*LTM_LOGF_W+:LTM_LOGF_W])
       );
     end

@@ -67,9 +67,9 @@ module ant_ltm_map (
   localparam [OccW-1:0] OccFull = FIFO_DEPTH[OccW-1:0];
 
   // BEAT DELAY
-  reg                           map_valid_d[1:MapLatency];
-  reg [           LTM_SB_W-1:0] map_sb_d   [1:MapLatency];
-  reg [LTM_LANES*LTM_LOGF_W-1:0] map_lp_d  [1:ExpStage-1];
+  reg                            map_valid_d[1:MapLatency];
+  reg [            LTM_SB_W-1:0] map_sb_d   [1:MapLatency];
+  reg [LTM_LANES*LTM_LOGF_W-1:0] map_lp_d   [1:ExpStage-1];
 
   always @(posedge clk or negedge rst_n) begin : beat_valid
     integer stage;

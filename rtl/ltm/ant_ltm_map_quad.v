@@ -31,8 +31,8 @@ module ant_ltm_map_quad (
   localparam integer SumW = 26;  // out_log in 1/65536 stop
 
   // INDEX
-  reg [          3:0] quad_group_q1;
-  reg [          2:0] quad_pos_q1;
+  reg [           3:0] quad_group_q1;
+  reg [           2:0] quad_pos_q1;
   reg [           7:0] quad_f_q1;
   reg                  quad_bank_q1;
   reg [   LTM_K_W-1:0] quad_k_q1;
