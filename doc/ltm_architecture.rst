@@ -36,7 +36,7 @@ Budgets
    * - Grid
      - vertices every S pixels (S of 32, 64 or 128), at most 64 x 40 spatial vertices, 16 intensity vertices
    * - Log format
-     - unsigned Q5.8 log2 in 13 bits, log2 of a value below 1 taken as 0
+     - unsigned Q5.8 log2 in 13 bits, log2 of a value below 1 taken as 0, and unsigned Q5.10 in 15 bits on the map's exponent path
 
 Line pairs
 ==========
@@ -62,7 +62,7 @@ Every beat carries the sideband of ``ant_ltm_defs.vh`` (first and last beat of t
      - ``s_axis_tready``; ``ltm_in_valid``, ``ltm_in_sb``, ``ltm_in_pix_top`` (even line of a pair beat, odd line of an odd beat), ``ltm_in_pix_bot`` (odd line of a pair beat, zero otherwise); ``ltm_in_open`` and ``ltm_in_open_par`` when a frame opens; ``ltm_in_frame_open``; ``ltm_in_extra`` per extra beat; ``ltm_in_ev`` event pulses
    * - ``ant_ltm_guide``
      - the input stream, both shadow banks
-     - the stream delayed, ``ltm_guide_l`` (L of both quads of a pair beat), ``ltm_guide_lp`` (log2 of each pixel of ``pix_top``)
+     - the stream delayed, ``ltm_guide_l`` (L of both quads of a pair beat), ``ltm_guide_lf`` (the same in Q5.10), ``ltm_guide_lp`` (Q5.10 log2 of each pixel of ``pix_top``)
    * - ``ant_ltm_splat``
      - the guide stream, both shadow banks; read requests and slot releases from ``ant_ltm_grid``
      - ``ltm_splat_row_done`` with the vertex row, its slot and the frame parity; ``ltm_splat_frame_done`` after the last row; read data of the row accumulators at a fixed latency
@@ -71,7 +71,7 @@ Every beat carries the sideband of ``ant_ltm_defs.vh`` (first and last beat of t
      - active grid words to the slicer at a fixed latency; ``ltm_grid_valid`` for the frame at the slicer; ``ltm_grid_drop``; read requests and slot releases to the splat
    * - ``ant_ltm_slice``
      - the guide stream, active grid words, ``ltm_grid_valid``, both shadow banks
-     - the stream delayed with ``ltm_slice_b`` (B of both quads); the frame marker and grid reads to ``ant_ltm_grid``
+     - the stream delayed with ``ltm_slice_b`` (B of both quads, Q5.10), ``ltm_slice_l`` carrying the Q5.10 L; the frame marker and grid reads to ``ant_ltm_grid``
    * - ``ant_ltm_map``
      - the slice stream, both shadow banks, the curve table
      - ``m_axis_*``, ``ltm_map_credit``, ``ltm_map_frame_done``
