@@ -39,7 +39,7 @@ Plan review
    * - LR5
      - With the curve L/2 + 2 near 2^19.5 codes the output rises from 3,444 to 3,453 within one L step and falls to 3,449 at the next, where the gain drops by 1/512 stop.
      - medium
-     - Each pixel's own log2 enters the exponent, out = 2^(out_log - L + log2 p), which gives exactly 2^curve(L) for a flat quad.
+     - Each pixel's own log2 enters the exponent, out = 2^(out_log - Lf + log2 p), with Lf and log2 p the same Q5.10 log2, which gives exactly 2^curve(Lf) for a flat quad.
      - ``ltm_area_lr5``, ``ltm_global_ramp``, ``make ltm-accuracy`` (ramp)
 
 Integration

@@ -157,10 +157,10 @@ The float64 algorithm takes the luma as the specification defines it, which is a
      - 1,494,016 quads, worst 0.544/256 stop
    * - Output against float64
      - 2% or one code, whichever is larger
-     - 5,976,063 of 5,976,064 pixels. One pixel of ``hdr_s128_detail`` (k = 4) is 96 against 94.0, 2.13%.
+     - 5,976,064 pixels, all within. The worst is one code (11 against 10.00), and the pixel of ``hdr_s128_detail`` (k = 4) that was 96 against 94.0 with a Q5.8 exponent path is now 95.
    * - Global ramp
      - non-decreasing
-     - 245,756 steps, 4,791 rises, no fall
+     - 245,756 steps, 4,864 rises, no fall
    * - Halo
      - 5% beyond S from the edge
      - 1,064,960 pixels, worst deviation 0.0%
