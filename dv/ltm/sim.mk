@@ -39,3 +39,14 @@ $(LTM_SIM_DIR)/tests_all.txt:
 ltm-test: $(LTM_SIM_BIN) $(LTM_TESTS)
 	bash dv/tests/run_tests.sh $(LTM_SIM_BIN) $(LTM_SIM_DIR)/logs $(LTM_TESTS) $(LTM_KNOWN) \
 		$(LTM_TEST_JOBS)
+
+# FULL FRAME
+# Two 3840 x 2160 frames through the block against the model, outside CI for its run time.
+.PHONY: ltm-full-frame
+ltm-full-frame: $(LTM_SIM_BIN)
+	@mkdir -p $(LTM_SIM_DIR)/logs
+	$(LTM_SIM_BIN) +TEST=ltm_full_frame +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+		> $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log 2>&1; \
+	grep -q "^TEST PASSED" $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log && \
+	! grep -qE "%Error|Assertion failed" $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log && \
+	echo "1 passed, 0 failed" || { tail -5 $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log; echo "0 passed, 1 failed"; exit 1; }
