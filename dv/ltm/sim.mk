@@ -45,7 +45,7 @@ ltm-test: $(LTM_SIM_BIN) $(LTM_TESTS)
 .PHONY: ltm-full-frame
 ltm-full-frame: $(LTM_SIM_BIN)
 	@mkdir -p $(LTM_SIM_DIR)/logs
-	$(LTM_SIM_BIN) +TEST=ltm_full_frame +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	$(LTM_SIM_BIN) +TEST=ltm_full_frame +SEED=1 +MAX_CYCLES=5000000 +verilator+seed+1 +verilator+rand+reset+2 \
 		> $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log 2>&1; \
 	grep -q "^TEST PASSED" $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log && \
 	! grep -qE "%Error|Assertion failed" $(LTM_SIM_DIR)/logs/ltm_full_frame_1.log && \
