@@ -35,6 +35,9 @@ export CORNERS                = WC BC
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# CLOCK TREE
+export POST_CTS_TCL          ?= $(ANT_ROOT)/syn/cts_latency.tcl
+
 # FLOORPLAN
 export CORE_UTILIZATION      ?= 40
 export MACRO_PLACE_HALO       = 2 2

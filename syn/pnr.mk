@@ -39,6 +39,18 @@ pnr-report-%:
 	  POST_FINAL_REPORT_TCL=$(PNR_DIR)/src_$*/syn/pnr_final.tcl $(PNR_FLAGS_$*) do-6_report
 	python3 scripts/pnr_report.py $(PNR_DIR) pnr_$*
 
+# CLOCK INSERTION DELAY
+# A block's flow up to clock tree synthesis without its timing repair, which the missing port
+# latency can stop, in a variant of its own. The CTS log ends with the tree's insertion delay at
+# each corner.
+pnr-clock-%:
+	rm -rf $(PNR_DIR)/src_$*
+	mkdir -p $(PNR_DIR)/src_$*
+	git archive HEAD | tar -x -C $(PNR_DIR)/src_$*
+	$(PNR_FLOW) DESIGN_CONFIG=$(PNR_DIR)/src_$*/syn/config.mk DESIGN_NAME=ant_$* FLOW_VARIANT=clock_$* \
+	  $(PNR_FLAGS_$*) SKIP_CTS_REPAIR_TIMING=1 $(PNR_RESULTS)/clock_$*/4_1_cts.odb
+	grep -A10 "^clock insertion delay" $(PNR_LOGS)/clock_$*/4_1_cts.log
+
 # HIERARCHICAL LAYOUT
 # A block is laid out like any other module, and its abstract (LEF and one timing model per
 # corner) is written only after its report passes. Its LEF stands for the abstract, so a block
