@@ -79,3 +79,14 @@ interface ant_apb_if (
   logic pslverr;
   logic irq;
 endinterface
+
+// Ports of ant_me that the testbench counts. The interface is bound to the module's ports, so
+// a gate-level run of the unit's netlist binds it the same way.
+interface ant_me_port_if (
+    input logic clk,
+    input logic me_rf_req_valid,
+    input logic me_out_valid,
+    input logic [12:0] me_out_mev,
+    input logic tnr_pix_ready
+);
+endinterface

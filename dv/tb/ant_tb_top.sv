@@ -23,17 +23,22 @@ module ant_tb_top;
   initial sys.cycle = 0;
   always @(posedge clk) sys.cycle <= sys.cycle + 1;
 
+  // MOTION SEARCH PORTS
+  wire me_rf_req = u_dut.u_me.u_me_ports.me_rf_req_valid;
+  wire me_out_fire = u_dut.u_me.u_me_ports.me_out_valid && u_dut.u_me.u_me_ports.tnr_pix_ready;
+  wire [12:0] me_out_mev = u_dut.u_me.u_me_ports.me_out_mev;
+
   // REFINE REQUESTS
   initial sys.refine_cycles = 0;
-  always @(posedge clk) if (u_dut.u_me.me_rf_req_valid) sys.refine_cycles <= sys.refine_cycles + 1;
+  always @(posedge clk) if (me_rf_req) sys.refine_cycles <= sys.refine_cycles + 1;
 
   // VECTORS SEEN
   // Only tests read these counts, to show that their scenes produced the motion they aim at.
   initial foreach (sys.vector_beats[i, j]) sys.vector_beats[i][j] = 0;
   always @(posedge clk)
-    if (u_dut.u_me.me_out_valid && u_dut.u_me.tnr_pix_ready)
-      sys.vector_beats[u_dut.u_me.me_out_mev[12:7]][u_dut.u_me.me_out_mev[6:1]] <=
-          sys.vector_beats[u_dut.u_me.me_out_mev[12:7]][u_dut.u_me.me_out_mev[6:1]] + 1;
+    if (me_out_fire)
+      sys.vector_beats[me_out_mev[12:7]][me_out_mev[6:1]] <=
+          sys.vector_beats[me_out_mev[12:7]][me_out_mev[6:1]] + 1;
 
   // DUT
   ant_top u_dut (
@@ -103,3 +108,4 @@ module ant_tb_top;
 endmodule
 
 bind ant_top ant_top_checker u_top_checker (.*);
+bind ant_me ant_me_port_if u_me_ports (.*);
