@@ -26,5 +26,9 @@ PNR_FLAGS_ref_band_group = MAX_ROUTING_LAYER=M5 CORE_UTILIZATION=47 CORE_ASPECT_
                            BAND_GAP_X=2 BAND_GAP_Y=3 BAND_MARGIN_X=2 \
                            PRE_IO_PLACEMENT_TCL=$(PNR_DIR)/src_ref_band_group/syn/blocks/band_pins.tcl \
                            PDN_TCL=$(PNR_DIR)/src_ref_band_group/syn/blocks/block_macro_pdn.tcl
-PNR_FLAGS_ref_rf_group   = MAX_ROUTING_LAYER=M5 \
+# PORT LATENCY
+# ANT_PORT_LATENCY is the largest clock insertion delay of the block's own tree at the slow
+# corner, read from the CTS log of make pnr-clock-<block> with ANT_PORT_LATENCY unset. The
+# refine group's tree reaches 124.6 to 171.9 ps there (72.0 to 116.6 ps at the fast corner).
+PNR_FLAGS_ref_rf_group   = ANT_PORT_LATENCY=172 MAX_ROUTING_LAYER=M5 \
                            PDN_TCL=$(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
