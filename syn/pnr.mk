@@ -3,9 +3,14 @@
 # do not reach it. PNR_BLOCKS names the modules without their ant_ prefix. A unit over about
 # 50,000 cells does not fit the flow in 24 GB, so it is laid out at a reduced size (ant_ing,
 # see syn/blocks/ing.mk), as one of its repeated slices or sub-modules, or in levels with its
-# sub-modules placed as macros.
+# sub-modules placed as macros. The list is meant to put every RTL module inside at least one
+# layout, and the README has the table from module to layout.
 PNR_DIR      := $(abspath $(BUILD)/pnr)
-PNR_BLOCKS   ?= csr ing ing_port tnr_lane mrg_expo ref_mc dpc_map block-dpc_rank
+PNR_BLOCKS   ?= csr ing ing_port tnr_lane mrg_expo mrg_setup ref_mc ref_wr dpc_map dpc_lane \
+                block-dpc_rank block-me_coarse_group block-me_refine_group \
+                block-ref_band_group block-ref_rf_group \
+                reset_sync dpc_mode mrg_noise me_pick9 me_bin tnr_window tnr_tables tnr_mc tnr_out \
+                ref_fill dpc_pix me ref
 PNR_CORES    ?= 4
 PNR_FLOW      = nice $(MAKE) -C $(FLOW_HOME) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) SYNTH_KEEP_MODULES=
 PNR_RESULTS   = $(PNR_DIR)/results/asap7/ant_top
