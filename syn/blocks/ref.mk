@@ -21,14 +21,16 @@ PNR_FLAGS_ref  = CORE_MARGIN=2 MACRO_PLACE_HALO="2 2" \
 # BAND_GAP_X is the gap between the backs of two units, BAND_GAP_Y the gap between tiles of a
 # column, which the row halo keeps free of cells for horizontal routes, and BAND_MARGIN_X the
 # gap at the left and right core edges.
-PNR_FLAGS_ref_band_group = MAX_ROUTING_LAYER=M5 CORE_UTILIZATION=47 CORE_ASPECT_RATIO=0.79 \
+# PORT LATENCY
+# ANT_PORT_LATENCY is the largest clock insertion delay of the block's own tree at the slow
+# corner, read from the CTS log of make pnr-clock-<block> with ANT_PORT_LATENCY unset. The band
+# group's tree reaches 478.7 ps at its registers to 810.0 ps at its macros there (352.3 to
+# 605.4 ps at the fast corner), the refine group's 124.6 to 171.9 ps (72.0 to 116.6 ps).
+PNR_FLAGS_ref_band_group = ANT_PORT_LATENCY=810 MAX_ROUTING_LAYER=M5 \
+                           CORE_UTILIZATION=47 CORE_ASPECT_RATIO=0.79 \
                            MACRO_PLACEMENT_TCL=$(PNR_DIR)/src_ref_band_group/syn/blocks/band_macro_place.tcl \
                            BAND_GAP_X=2 BAND_GAP_Y=3 BAND_MARGIN_X=2 \
                            PRE_IO_PLACEMENT_TCL=$(PNR_DIR)/src_ref_band_group/syn/blocks/band_pins.tcl \
                            PDN_TCL=$(PNR_DIR)/src_ref_band_group/syn/blocks/block_macro_pdn.tcl
-# PORT LATENCY
-# ANT_PORT_LATENCY is the largest clock insertion delay of the block's own tree at the slow
-# corner, read from the CTS log of make pnr-clock-<block> with ANT_PORT_LATENCY unset. The
-# refine group's tree reaches 124.6 to 171.9 ps there (72.0 to 116.6 ps at the fast corner).
 PNR_FLAGS_ref_rf_group   = ANT_PORT_LATENCY=172 MAX_ROUTING_LAYER=M5 \
                            PDN_TCL=$(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
