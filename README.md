@@ -2,7 +2,7 @@
 
 Anteater-ISP merges three staggered exposures of a 12-bit Bayer sensor into 20-bit linear raw and removes temporal noise with a recursive filter whose reference frame is kept in DRAM. It takes up to 3840 x 2160 at 60 fps, four pixels per clock, on one 575 MHz clock. Every input line is treated as suspect and every reference frame as disposable: the output always has its declared geometry, and the reference is restarted whenever it cannot be vouched for.
 
-This is release 1.0. Its measured figures are under Measured results, each with the make target that measured it, and what it misses is under Known issues.
+This tree is not yet release 1.0, because `make pnr`, which a release must pass, does not pass. Its measured figures are under Measured results, each with the make target that measured it, and what it misses, the layouts that are still missing among them, is under Known issues.
 
 ```
  s_axis 48b --> ant_ing --> ant_dpc --> ant_mrg --> ant_me ----------> ant_tnr --> m_axis 80b
@@ -146,9 +146,62 @@ Memory bits used against macro bits placed, with each array in the platform macr
 
 ### Layout and gate level
 
-`make pnr` runs the stock OpenROAD flow scripts on a copy of the committed tree, from the one `syn/config.mk` and `syn/constraint.sdc` at 575 MHz with separate minimum and maximum delays on every port, and `scripts/pnr_report.py` reads the final reports and fails on a missing section or a line it cannot parse. One run holds about 50,000 cells on this host's 24 GB. `ant_csr` is laid out whole. A run of `ant_ing` whole at a reduced size stopped in detailed placement (below). Of the other units, each layout covers one repeated slice or one sub-module, because every one of them is past one run: `ant_dpc` has layouts of a line-buffer lane, the defect map and a rank test, `ant_mrg` of an exposure path and the frame set-up, `ant_me` of a coarse group and a refine group, `ant_ref` of the MC port and the write path, and `ant_tnr` of a lane. A hierarchical flow is in place (`make pnr-<parent>`, with `syn/blocks/*.mk` naming the sub-modules that are laid out once and placed as macros through their abstract and one timing model per corner), but it has not yet finished a parent.
+`make pnr` runs the stock OpenROAD flow scripts on a copy of the committed tree, from the one `syn/config.mk` and `syn/constraint.sdc` at 575 MHz with separate minimum and maximum delays on every port, and `scripts/pnr_report.py` reads the final reports and fails on a missing section or a line it cannot parse. One run holds about 50,000 cells on this host's 24 GB. `ant_csr` is laid out whole. Runs of `ant_ing` whole at a reduced size have not finished (below). Of the other units, each layout covers one repeated slice or one sub-module, because every one of them is past one run: `ant_dpc` has layouts of a line-buffer lane, the defect map and a rank test, `ant_mrg` of an exposure path and the frame set-up, `ant_me` of a coarse group and a refine group, `ant_ref` of the MC port and the write path, and `ant_tnr` of a lane. A hierarchical flow is in place (`make pnr-<parent>`, with `syn/blocks/*.mk` naming the sub-modules that are laid out once and placed as macros through their abstract and one timing model per corner), but it has not yet finished a parent.
 
 `ANT_REDUCED`, a define of the include files selected in `syn/blocks/ing.mk`, sets the maximum stagger to 6 lines and the ingress pool to 30 slots. That halves the aligner's selects and the pool's macros and leaves every file, port and register boundary as it is, so the layout says nothing of the full-size aligner's 60-way selects or of the placement of 360 macros. `make test-reduced` runs 14 short top-level tests and the unit testbench of `ant_ing` in that configuration.
+
+Every RTL module and the clean layout that contains it, at both corners with every net routed and no DRC. A module marked none is not yet inside one, and the run of the `make pnr` list that is meant to cover it is named where the list has one.
+
+| Module | Clean layout that contains it |
+| --- | --- |
+| `ant_reset_sync` | none, in `ant_top` only (`reset_sync` in the list, not run) |
+| `ant_ram_sp`, `ant_ram_sp_tile` | `ant_dpc_map`, `ant_dpc_lane` |
+| `ant_ram_1r1w`, `ant_ram_1r1w_tile` | `ant_ref_wr` |
+| `ant_fifo` | `ant_dpc_map` |
+| `ant_ing_port`, `ant_ing_balance`, `ant_ing_timer`, `ant_ing_gather` | `ant_ing_port` |
+| `ant_ing`, `ant_ing_align`, `ant_ing_pool` | none, reduced `ant_ing` (42,914 cells, 180 macros) failed in two real attempts (`ing`, see below) |
+| `ant_dpc_lane` | `ant_dpc_lane` |
+| `ant_dpc_rank` | `ant_dpc_rank` |
+| `ant_dpc_map` | `ant_dpc_map` |
+| `ant_dpc_mode` | none (`dpc_mode` in the list, not run) |
+| `ant_dpc_pix` | none, the parent run has not finished in three runs (`dpc_pix`) |
+| `ant_dpc` | none, 121,062 cells, past one run, and no parent run is set up for it |
+| `ant_mrg_expo` | `ant_mrg_expo` |
+| `ant_mrg_setup` | `ant_mrg_setup` |
+| `ant_mrg_recip` | `ant_mrg_expo`, `ant_mrg_setup`, `ant_tnr_lane` |
+| `ant_mrg_noise` | none, 6,919 cells (`mrg_noise` in the list, not run) |
+| `ant_mrg_lane` | none, about 28,000 cells of its own (`make synth-tree-mrg`) besides three exposure paths of 18,397, past one run, and no parent run is set up for it |
+| `ant_mrg` | none, 332,333 cells, past one run, and no parent run is set up for it |
+| `ant_me_coarse_group` | `ant_me_coarse_group` |
+| `ant_me_refine_group` | `ant_me_refine_group` |
+| `ant_me_pick`, `ant_me_pick9` | none (`me_pick9` in the list, not run) |
+| `ant_me_bin` | none (`me_bin` in the list, not run) |
+| `ant_me_coarse`, `ant_me_refine`, `ant_me_search`, `ant_me` | none, the parent run with the two search groups as blocks is about 100,000 cells outside them, past one run (`me`, not run) |
+| `ant_tnr_lane`, `ant_tnr_spatial`, `ant_tnr_norm`, `ant_tnr_mul`, `ant_tnr_delay` | `ant_tnr_lane` |
+| `ant_tnr_window`, `ant_tnr_sigma_index` | none (`tnr_window` in the list, not run) |
+| `ant_tnr_tables` | none (`tnr_tables` in the list, not run) |
+| `ant_tnr_mc` | none (`tnr_mc` in the list, not run) |
+| `ant_tnr_out` | none (`tnr_out` in the list, not run) |
+| `ant_tnr` | none, 191,659 cells, past one run, and no parent run is set up for it |
+| `ant_ref_mc`, `ant_ref_decompand`, `ant_ref_mirror` | `ant_ref_mc` |
+| `ant_ref_wr`, `ant_ref_compand`, `ant_ref_queue` | `ant_ref_wr` |
+| `ant_ref_band_group` | none, the block run with its port latency has not run (`block-ref_band_group`) |
+| `ant_ref_rf_group` | none, the block run with its port latency has not run (`block-ref_rf_group`) |
+| `ant_ref_fill` | none (`ref_fill` in the list, not run) |
+| `ant_ref_band`, `ant_ref_rf`, `ant_ref` | none, the parent run with the band and refine groups as blocks has not run (`ref`) |
+| `ant_csr`, `ant_csr_config`, `ant_csr_events`, `ant_csr_ports` | `ant_csr` |
+| `ant_top` | none, the whole design, past one run |
+
+A block that a parent places as a macro times its ports against a virtual clock that arrives with the block's own clock insertion delay, `ANT_PORT_LATENCY` in its `syn/blocks/*.mk`, and the minimum and maximum port delays keep their values against that clock. Before, the minimum input delay was taken against an ideal edge at time 0 while the clock reached the block's flops and macros hundreds of picoseconds later, so hold repair added buffers for a latency that the parent does not have. The figure is the largest insertion delay of the block's tree at the slow corner, read from the log of `make pnr-clock-<block>`, which runs the block to clock tree synthesis without timing repair and prints the tree's latency at both corners. The paths across a block's ports are timed again in the parent against the block's timing model of each corner. Whole units, slices that no parent places and the whole-design synthesis keep the ideal clock.
+
+| Block | Tree at WC, nearest to farthest sink | Tree at BC | `ANT_PORT_LATENCY` |
+| --- | --- | --- | ---: |
+| `ant_ref_rf_group` | 124.6 to 171.9 ps | 72.0 to 116.6 ps | 172 ps |
+| `ant_ref_band_group` | 478.7 ps (registers) to 810.0 ps (macros) | 352.3 to 605.4 ps | 810 ps |
+
+The blocks that passed before the rule (`ant_dpc_rank`, `ant_me_coarse_group`, `ant_me_refine_group`) keep their layouts with the ideal edge and no figure.
+
+The band group stays at 12,645 cells and 120 macros with routing held to M5. Its scripted macro placement already gives a global route with no overflow at M5, so neither routing above M5 nor a split of the band in the RTL is needed for routing, and the block is far inside one run's memory. If its detailed routing fails, we move it above M5 together with the parent's straps, because that leaves the RTL, the equivalence check and the regression as they are.
 
 Setup and hold below are the worst slacks over every path group, recovery and removal at the asynchronous reset pins included. The report script used to take the first path group only, which gave the recovery and removal slacks of `ant_csr` as its setup and hold. The figures of the layouts made before the correction come from the final report run again with the corrected script on the same layouts (`make pnr-report-<block>`), and those of later layouts from the committed script at the end of their run.
 
@@ -173,13 +226,15 @@ The `ant_csr` layout is of the tree before the reset value of DPC_CTRL changed f
 
 Runs that did not give a layout:
 
-- `ant_ing` with `ANT_REDUCED` (42,914 cells and 180 macros, `make pnr-ing`) stopped in detailed placement after 90 minutes, with 14 of 54,959 instances that could not be legalized, most of them buffers added by timing repair. The die came from the default utilization of 40% and a macro halo of 2 um. A second attempt, with detailed placement allowed to move a cell up to 2,000 sites and 400 rows (`syn/blocks/ing.mk`), was started and then stopped in synthesis to leave the host to the other runs, so it has given no result.
+- `ant_ing` with `ANT_REDUCED` (42,914 cells and 180 macros, `make pnr-ing`) stopped in detailed placement after 90 minutes, with 14 of 54,959 instances that could not be legalized, most of them buffers added by timing repair. The die came from the default utilization of 40% and a macro halo of 2 um. A second attempt, with detailed placement allowed to move a cell up to 2,000 sites and 400 rows (`syn/blocks/ing.mk`), was started and then stopped in synthesis to leave the host to the other runs, so it has given no result. The third, at 30% utilization and with the same legalization search, on the RTL of commit f3e4299, stopped in power grid generation after 121 minutes, 113 of them in macro placement. The macro placer left three gaps of 1.1 um between macro rows, in which the grid could not place its M2 rails (PDN-0179, unable to repair all channels). That is the second real attempt, so `ant_ing_align` and `ant_ing_pool` are listed as misses, and the best figure for the unit is the clean layout of its sensor port.
 - `ant_dpc_lane`, first run (14,177 cells and 36 macros, on the RTL before each lane got its own registers) stopped in clock tree synthesis at the hold repair's buffer limit, with 1,644 endpoints failing hold by up to 349.8 ps before repair. Its write data and read address went from input ports straight to macro pins, and the SDC takes the minimum input delay of 174 ps against a clock edge at time 0 while the clock reaches the macros later, through the tree. Each lane now drives its RAM pins from its own flops, and the second run (in the table) passed clock tree synthesis with 3,109 hold buffers.
 - `ant_dpc_pix` as a parent with the twelve `ant_dpc_rank` blocks (`make pnr-dpc_pix`, 14,834 cells and the 12 blocks after synthesis) has not finished in three runs, none of which failed on its own. The first was stopped at 70% of the first detailed routing pass when the host ran short of memory. The second, with the block's timing models rebuilt one corner per session, passed clock tree synthesis (2,760 hold buffers) and global routing and was stopped in its second detailed routing pass (3,023 violations after the first) to free the host for the CI check. The third took up the second's global routing result and was killed by the kernel's out-of-memory handler in a later pass of detailed routing, at 80% of the pass with 48 violations left, when a CI check and three other layouts shared the host (peak 11.2 GB). There are no final figures.
-- `ant_ref_band_group` (`make pnr-block-ref_band_group`) stopped in clock tree synthesis at the hold repair's buffer limit, on a placement whose global route has no overflow (see Known issues).
-- `ant_ref_rf_group` (one of the six refine-select groups of `ant_ref`, `make pnr-block-ref_rf_group`) was in its first detailed routing pass when the host was shut down, and has not run since.
+- `ant_ref_band_group` (`make pnr-block-ref_band_group`) stopped in clock tree synthesis at the hold repair's buffer limit, on a placement whose global route has no overflow (see Known issues). That was before the port latency above. With it the block has not run again, and so far only its insertion delay has been measured.
+- `ant_ref_rf_group` (one of the six refine-select groups of `ant_ref`, 24,829 cells, `make pnr-block-ref_rf_group`) was in its first detailed routing pass when the host was shut down. With the port latency above it has run to clock tree synthesis for its insertion delay only, and the layout has not run again.
 
 `make gls GLS_UNIT=<unit> GLS_NETLIST=<netlist>` puts the synthesized netlist of one unit (`make synth-unit-<unit>`) in place of its RTL in the top-level testbench, runs the tests of `GLS_TEST` in Verilator, and resets the design from X in Icarus, checking that every control output is known after reset. Verilator 5.052 runs the library's flop primitives out of order, so that a flop with asynchronous set and reset took the new value of its D on the same edge, and the `ant_dpc` netlist failed `clean_recursion` that way while the same netlist matched its RTL beat for beat in Icarus. The Verilator run therefore takes its flop models from `dv/gls/ant_gls_seq_cells.v`, and `make gls-cells`, the first step of `make gls`, runs a chain of the flop types the netlists use against the same chain in RTL (the library's models in Verilator differ in 357 of 400 cycles, ours and the library's in Icarus in none). The reset check keeps the library's models.
+
+The testbench counts the refine requests and the vectors of the motion search through `ant_me_port_if`, an interface bound to the ports of `ant_me`, which the unit's netlist has as well. The Verilator build of the `ant_me` netlist took 3.5 GB and 66 minutes on the shared host. At that rate per cell the `ant_mrg` netlist (332,333 cells) needs about 6.6 GB, which fits beside one layout.
 
 | Unit | Cells of the simulated netlist | Tests, seed 1 | Reset from X |
 | --- | ---: | --- | --- |
@@ -187,18 +242,20 @@ Runs that did not give a layout:
 | `ant_ing` | 76,511 | `clean_recursion`, `ing_edge_losses` pass | pass |
 | `ant_dpc` | 121,062 | `clean_recursion`, `dpc_static_map` pass | pass |
 | `ant_tnr` | 191,659 | `clean_recursion` passes | pass |
-| `ant_ref`, `ant_me`, `ant_mrg` | | not run | not run |
+| `ant_me` | 176,332 | `clean_recursion` passes | pass |
+| `ant_ref` | 212,227 | not run | not run |
+| `ant_mrg` | | not run | not run |
 
 The whole-design netlist has not been simulated: the Verilator build is estimated at about 25 GB from the unit runs, past this host, and the Icarus reset check at 12 to 14 GB, which was not free while layouts ran. The check fails when it should: with the reset removed from 36 interrupt flops of a copy of the `ant_csr` netlist it reports 13 cycles with an unknown control output.
 
 ## Known issues
 
-This is release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang. The layout and gate-level sign-off is not complete, and the first four items say where it falls short. The list names every missed target, failing check and missing piece.
+This tree is not yet release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang, but `make pnr` does not pass, so the layout sign-off that a release needs is missing. The first four items say where layout and gate level fall short. The list names every missed target, failing check and missing piece.
 
-- Layout of `ant_ing`: the reduced-size run stopped in detailed placement with 14 cells not legalized (see Layout), and its second attempt, with a wider legalization search in `syn/blocks/ing.mk`, has not run, because a run of 42,914 cells and 180 macros needs most of this host's 24 GB. `make pnr`, whose list holds this run, therefore fails. The best figure is the clean layout of the sensor port. `ant_ing_align` at full size (about 58,000 cells, estimated from a generic Yosys synthesis) is past one run.
-- Layout of the other slices: `ant_ref_band_group` (one fifth of the band, 120 macros, routing held to M5 for the parent's straps) has no finished layout. With the macro placer's arrangement the global route did not converge. Its macros are now placed by `syn/blocks/band_macro_place.tcl` in twelve units of the ten tiles that one read select ORs, pin edges facing a 22 um channel, with each unit's output pins beside it (`syn/blocks/band_pins.tcl`), and on that placement (350 x 277 um die at 47%) the global route has no overflow on any layer. The run of that set-up stopped in clock tree synthesis at the hold repair's buffer limit, after 6,086 buffers with 1,432 endpoints still failing hold by up to 220 ps, because the macros' clock tree reaches about 771 ps and the register tree about 504 ps. No detailed routing of the block has finished. `ant_ref_rf_group` has no finished layout (see Layout). The parents that would place the slices as blocks (`make pnr-dpc_pix`, `make pnr-ref`, `make pnr-me`) have not finished, and `ant_me` outside its search groups is still past one run (about 100,000 cells), so that parent needs one more level. The whole design has not been timed after placement. The search range is written into the search modules as fixed numbers, so `ANT_REDUCED` does not reach them.
-- Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc` and `ant_tnr` pass top-level tests and the reset check, and those of `ant_ref`, `ant_me`, `ant_mrg` and the whole design have not been simulated. The testbench reads ports of `ant_me` inside the design, which a gate-level run of `ant_me` would have to replace.
-- Block-level hold at input ports: the SDC takes its minimum input delay against an ideal clock edge, so a block whose input ports drive macro pins or flops far down its clock tree needs hold buffers for a latency it does not have in the design. The first run of `ant_dpc_lane` ran out of them in clock tree synthesis, its second needed 3,109, `ant_dpc_pix` as a parent needed 2,760, and `ant_ref_band_group` ran out of them. No constraint was changed.
+- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_reset_sync`, `ant_dpc_mode`, `ant_mrg_noise`, `ant_me_pick9`, `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, `ant_tnr_out` and `ant_ref_fill` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
+- Band and refine groups of `ant_ref`: `ant_ref_band_group` (one fifth of the band, 120 macros, routing held to M5 for the parent's straps) has no finished layout. With the macro placer's arrangement the global route did not converge. Its macros are now placed by `syn/blocks/band_macro_place.tcl` in twelve units of the ten tiles that one read select ORs, pin edges facing a 22 um channel, with each unit's output pins beside it (`syn/blocks/band_pins.tcl`), and on that placement (350 x 277 um die at 47%) the global route has no overflow on any layer. The run of that set-up stopped in clock tree synthesis at the hold repair's buffer limit, after 6,086 buffers with 1,432 endpoints still failing hold by up to 220 ps, because its minimum input delays were taken against an ideal edge while its tree reaches 478.7 ps at the registers and 810.0 ps at the macros. The block's ports are now timed against that latency, but the block has not run again. `ant_ref_rf_group` has its latency too and has not run again either.
+- Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc`, `ant_tnr` and `ant_me` pass top-level tests and the reset check. Those of `ant_ref` (212,227 cells) and `ant_mrg` (332,333 cells) have not been simulated, for lack of time on the shared host, not of memory. The whole-design netlist has not been simulated, because its Verilator build is estimated at about 25 GB and every machine here has 24 GB.
+- Block-level hold at input ports: slices that no parent places, such as `ant_dpc_lane`, still take their minimum input delay against the ideal clock edge, which cost `ant_dpc_lane` 3,109 hold buffers in clock tree synthesis but no failure.
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, except in the frame a give-up cuts.
 - Mutants M33 (reset value of a binning stage's valid in `ant_me_bin`) and M38 (reset value of the ingress frame parity) survive every test and are listed as known survivors. Both change a reset value that no output can show, but eqy on their modules cannot prove that. Two further rows (M01, M17) are waived with a reason, M03 is proved equivalent.
