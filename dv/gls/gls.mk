@@ -34,6 +34,11 @@ GLS_FULL_DROP = $(UNIT_CHECKERS) dv/checkers/ant_invariant_checker.sv \
 	dv/checkers/ant_cover_checker.sv
 GLS_SOURCES = $(filter-out $(if $(GLS_FULL),$(GLS_FULL_DROP),$(GLS_UNIT_DROP)),$(SIM_SOURCES))
 GLS_RTL_DROP = $(if $(GLS_FULL),rtl/,rtl/$(GLS_UNIT)/)
+# The unit netlist is flattened, so a module of the unit that another unit also instantiates
+# keeps its RTL file.
+GLS_RTL_KEEP_ref = rtl/ref/ant_ref_compand.v
+GLS_RTL_KEEP_mrg = rtl/mrg/ant_mrg_recip.v
+GLS_RTL_KEEP = $(if $(GLS_FULL),,$(GLS_RTL_KEEP_$(GLS_UNIT)))
 GLS_SIM_FLAGS := $(subst $(SIM_DIR)/obj,$(GLS_DIR)/obj,$(VERILATOR_SIM_FLAGS)) \
 	+define+ANT_SYNTH_MACROS -Wno-SPECIFYIGN
 
@@ -54,6 +59,7 @@ gls-cells:
 $(GLS_DIR)/rtl.f: $(ANT_F)
 	@mkdir -p $(GLS_DIR)
 	grep -v "^+incdir\|^$(GLS_RTL_DROP)" $(ANT_F) > $@ || true
+	for file in $(GLS_RTL_KEEP); do echo $$file; done >> $@
 
 $(GLS_SIM_BIN): $(SIM_DEPS) $(MACRO_MODELS) $(GLS_GATES) $(GLS_DIR)/rtl.f dv/gls/ant_gls_seq_cells.v
 	verilator $(GLS_SIM_FLAGS) -f $(GLS_DIR)/rtl.f $(GLS_GATES) $(GLS_VL_CELLS) $(MACRO_MODELS) \
