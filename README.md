@@ -69,7 +69,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 
 ## Measured results
 
-Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME, of the commit that has every RTL, test and model change of this README, on 8 cores shared with layout runs, two unit syntheses and their gate-level runs, unless another target is named. Later commits change documentation and layout settings only.
+Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME, of the commit that has every RTL, test and model change of this README, on 8 cores shared with layout runs, two unit syntheses and their gate-level runs, unless another target is named. Later commits change documentation, layout settings and gate-level scripts, and the testbench now reads four ports of `ant_me` through a bound interface, after which the four tests that use them (`motion_global`, `motion_object`, `reset_mid_search` and `me_reset_search`, seed 1) were run again and pass.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
