@@ -40,6 +40,7 @@ elab:
 -include dv/macros/macros.mk
 -include dv/gls/gls.mk
 -include syn/pnr.mk
+-include dv/ltm/ltm.mk
 
 clean:
 	rm -rf $(BUILD)
@@ -60,5 +61,10 @@ mutant-test: $(MUTANT_SIM)
 	$(MUTANT_SIM) +TEST=$(T) +SEED=$(S) +verilator+seed+$(S) +verilator+rand+reset+2 > $(BUILD)/mutant_$(T).log 2>&1; \
 	grep -q "^TEST PASSED" $(BUILD)/mutant_$(T).log && ! grep -qE "%Error|Assertion failed" $(BUILD)/mutant_$(T).log
 
+# Each mutant builds with MUTANT_SIM_JOBS compiler jobs, and most of its objects come from the
+# compiler cache.
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+MUTANT_SIM_JOBS ?= 1
+
 mutants:
-	python3 scripts/mutants.py run
+	SIM_JOBS=$(MUTANT_SIM_JOBS) python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)

@@ -29,10 +29,15 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(SIM_J
 
 sim: $(SIM_BIN)
 
+# Mutants rebuild this build from the compiler cache. Each generated file is compiled on its
+# own, so a mutant recompiles only the few files its line changes. Grouped files would build
+# in a third of the processor time but miss the cache as a whole.
+SIM_OUTPUT_GROUPS ?= 0
+
 $(SIM_BIN): $(SIM_DEPS)
 	@mkdir -p $(SIM_DIR)
-	verilator $(VERILATOR_SIM_FLAGS) -f $(ANT_F) $(SIM_SOURCES) > $(SIM_DIR)/build.log 2>&1 || \
-		(tail -40 $(SIM_DIR)/build.log; exit 1)
+	verilator $(VERILATOR_SIM_FLAGS) --output-groups $(SIM_OUTPUT_GROUPS) -f $(ANT_F) $(SIM_SOURCES) \
+		> $(SIM_DIR)/build.log 2>&1 || (tail -40 $(SIM_DIR)/build.log; exit 1)
 
 # The test list is the main list followed by the list of each test area.
 TEST_LISTS := dv/tests/tests.txt $(sort $(wildcard dv/tests/area_*.txt))
@@ -43,9 +48,41 @@ $(TEST_LIST):
 	@mkdir -p $(SIM_DIR)
 	cat $(TEST_LISTS) > $@
 
-test: $(SIM_BIN) $(TEST_LIST)
-	bash dv/tests/run_tests.sh $(SIM_BIN) $(SIM_DIR)/logs $(TEST_LIST) \
-		dv/tests/known_failing.txt $(TEST_JOBS)
+# COVERAGE BUILD
+# The same sources with line, branch and cover point counters. The test list runs on this build,
+# so one pass gives the verdicts and the coverage data. The testbench and model get no line
+# points, so they run at full speed. The checkers keep theirs for their cover points, and the
+# report counts lines and branches of rtl/ only.
+COV_DIR ?= $(BUILD)/cov
+COV_BIN := $(COV_DIR)/obj/Vant_tb_top
+COV_FLAGS := $(patsubst $(SIM_DIR)/obj,$(COV_DIR)/obj,$(VERILATOR_SIM_FLAGS)) \
+	--coverage-line --coverage-user $(COV_DIR)/tb_off.vlt
+COV_TB_OFF := `verilator_config\ncoverage_off -file "dv/tb/*"\ncoverage_off -file "dv/model/*"\n
+
+.PHONY: sim-cov
+
+sim-cov: $(COV_BIN)
+
+$(COV_BIN): $(SIM_DEPS) dv/sim.mk
+	@mkdir -p $(COV_DIR)
+	@printf '$(COV_TB_OFF)' > $(COV_DIR)/tb_off.vlt
+	verilator $(COV_FLAGS) -f $(ANT_F) $(SIM_SOURCES) > $(COV_DIR)/build.log 2>&1 || \
+		(tail -40 $(COV_DIR)/build.log; exit 1)
+	@touch $@
+
+# TEST LIST
+# TEST_COVERAGE=0 runs the list on the plain build and leaves no coverage data. The runs named
+# in TEST_FIRST start first because they are the longest, and every other run keeps its place.
+TEST_COVERAGE ?= 1
+TEST_FIRST ?= me_full_width throughput_4k
+TEST_LOGS := $(SIM_DIR)/logs
+COV_DATA := $(COV_DIR)/dat
+TEST_BIN := $(if $(filter 1,$(TEST_COVERAGE)),$(COV_BIN),$(SIM_BIN))
+
+test: $(TEST_BIN) $(TEST_LIST)
+	@rm -rf $(COV_DATA)
+	TEST_FIRST="$(TEST_FIRST)" bash dv/tests/run_tests.sh $(TEST_BIN) $(TEST_LOGS) $(TEST_LIST) \
+		dv/tests/known_failing.txt $(TEST_JOBS) $(if $(filter 1,$(TEST_COVERAGE)),$(COV_DATA))
 
 # REDUCED-SIZE INGRESS
 # The same testbench with ANT_REDUCED, the 6-line stagger and 30-slot pool of the ingress layout.
@@ -83,15 +120,20 @@ PSNR_DIR ?= $(SIM_DIR)/psnr
 PSNR_ARGS ?=
 PSNR_KNOWN ?= dv/accuracy/psnr_known_misses.txt
 PSNR_SEQUENCES := static static_smooth moving moving_fast
+PSNR_JOBS ?= 2
 
-.PHONY: psnr
+.PHONY: psnr psnr-runs
 
-psnr: $(SIM_BIN) psnr-scenes
-	@for name in $(PSNR_SEQUENCES); do \
-	  rm -rf $(PSNR_DIR)/$$name; mkdir -p $(PSNR_DIR)/$$name; \
+# The sequences run side by side, and their results are read one after the other.
+psnr-runs: $(SIM_BIN) psnr-scenes
+	@printf '%s\n' $(PSNR_SEQUENCES) | xargs -P $(PSNR_JOBS) -I {} sh -c ' \
+	  rm -rf $(PSNR_DIR)/{}; mkdir -p $(PSNR_DIR)/{}; \
 	  $(SIM_BIN) +TEST=denoise_psnr +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
-	    +SCENE=$(ACC_DIR)/scenes/$$name +RESULTS=$(PSNR_DIR)/$$name +PATH_DIR=$(PSNR_DIR)/$$name \
-	    $(PSNR_ARGS) > $(PSNR_DIR)/$$name.log 2>&1; \
+	    +SCENE=$(ACC_DIR)/scenes/{} +RESULTS=$(PSNR_DIR)/{} +PATH_DIR=$(PSNR_DIR)/{} \
+	    $(PSNR_ARGS) > $(PSNR_DIR)/{}.log 2>&1; true'
+
+psnr: psnr-runs
+	@for name in $(PSNR_SEQUENCES); do \
 	  if ! grep -q "^TEST PASSED" $(PSNR_DIR)/$$name.log; then \
 	    echo "$$name: the test failed"; \
 	    grep -m3 -E "ERROR|TEST FAILED|%Error" $(PSNR_DIR)/$$name.log; exit 1; fi; \

@@ -4,8 +4,9 @@ FORMAL_BUILD ?= build/formal
 FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 FORMAL_TASK_LIMIT ?= 2400
 
-# name, sby file, sby task
+# name, sby file, sby task, longest first, because the tasks start in this order
 FORMAL_TASKS := \
+	ref_valid:formal/ref/ant_ref_valid.sby:valid \
 	ing_geom:formal/ing/ant_ing.sby:geom \
 	ing_geom_wide:formal/ing/ant_ing.sby:geom_wide \
 	ing_data:formal/ing/ant_ing.sby:data \
@@ -16,7 +17,6 @@ FORMAL_TASKS := \
 	ref_giveup:formal/ref/ant_ref_fill.sby:giveup \
 	ref_stop:formal/ref/ant_ref_fill.sby:stop \
 	ref_cover:formal/ref/ant_ref_fill.sby:cover \
-	ref_valid:formal/ref/ant_ref_valid.sby:valid \
 	ref_valid_cover:formal/ref/ant_ref_valid.sby:valid_cover \
 	tnr_cap:formal/tnr/ant_tnr_cap.sby:cap \
 	tnr_cap_cover:formal/tnr/ant_tnr_cap.sby:cap_cover

@@ -7,7 +7,9 @@ MACRO_SIM_BIN := $(MACRO_SIM_DIR)/obj/Vant_tb_top
 MACRO_SIM_FLAGS := $(subst $(SIM_DIR)/obj,$(MACRO_SIM_DIR)/obj,$(VERILATOR_SIM_FLAGS)) \
 	+define+ANT_SYNTH_MACROS
 
-.PHONY: test-macros
+.PHONY: sim-macros test-macros
+
+sim-macros: $(MACRO_SIM_BIN)
 
 $(MACRO_SIM_BIN): $(SIM_DEPS) $(MACRO_MODELS)
 	@mkdir -p $(MACRO_SIM_DIR)

@@ -5,19 +5,26 @@ logs=$2
 list=$3
 known=$4
 jobs=${5:-2}
+data=${6:-}
 limit=${TEST_TIMEOUT:-600}
 
 mkdir -p "$logs"
-rm -f "$logs"/*.log "$logs"/*.result
+rm -f "$logs"/*.log "$logs"/*.result "$logs"/*.status
+if [ -n "$data" ]; then
+  mkdir -p "$data"
+  rm -f "$data"/*.dat
+fi
 
 run_one() {
   local name=$1 seed=$2
   local log="$logs/${name}_${seed}.log"
-  local start end status line
+  local start end status line coverage=()
+  [ -n "$data" ] && coverage=(+verilator+coverage+file+"$data/${name}_${seed}.dat")
   start=$(date +%s)
   timeout "$limit" "$sim" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 > "$log" 2>&1
+    +verilator+rand+reset+2 "${coverage[@]}" > "$log" 2>&1
   status=$?
+  echo "$status" > "$logs/${name}_${seed}.status"
   end=$(date +%s)
   if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "%Error" "$log"; then
     echo "PASS $name $seed $((end - start))s" > "$logs/${name}_${seed}.result"
@@ -29,11 +36,21 @@ run_one() {
   fi
 }
 export -f run_one
-export sim logs limit
+export sim logs limit data
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name seeds; do
+# The runs of the tests named in TEST_FIRST start first, the others keep the order of the list.
+runs=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name seeds; do
   for seed in $seeds; do echo "$name $seed"; done
-done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
+done)
+first=" ${TEST_FIRST:-} "
+{
+  while read -r name seed; do
+    [[ $first == *" $name "* ]] && echo "$name $seed"
+  done <<< "$runs"
+  while read -r name seed; do
+    [[ $first == *" $name "* ]] || echo "$name $seed"
+  done <<< "$runs"
+} | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
 
 passed=0
 failed=0
