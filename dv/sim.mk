@@ -74,7 +74,7 @@ $(COV_BIN): $(SIM_DEPS) dv/sim.mk
 # TEST_COVERAGE=0 runs the list on the plain build and leaves no coverage data. The runs named
 # in TEST_FIRST start first because they are the longest, and every other run keeps its place.
 TEST_COVERAGE ?= 1
-TEST_FIRST ?= me_full_width throughput_4k
+TEST_FIRST ?= fault_recovery me_full_width me_enable_toggle throughput_4k
 TEST_LOGS := $(SIM_DIR)/logs
 COV_DATA := $(COV_DIR)/dat
 TEST_BIN := $(if $(filter 1,$(TEST_COVERAGE)),$(COV_BIN),$(SIM_BIN))

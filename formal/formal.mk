@@ -7,19 +7,19 @@ FORMAL_TASK_LIMIT ?= 2400
 # name, sby file, sby task, longest first, because the tasks start in this order
 FORMAL_TASKS := \
 	ref_valid:formal/ref/ant_ref_valid.sby:valid \
-	ing_geom:formal/ing/ant_ing.sby:geom \
-	ing_geom_wide:formal/ing/ant_ing.sby:geom_wide \
-	ing_data:formal/ing/ant_ing.sby:data \
-	ing_slots:formal/ing/ant_ing.sby:slots \
 	ing_tout:formal/ing/ant_ing.sby:tout \
-	ing_cover:formal/ing/ant_ing.sby:cover \
-	ref_count:formal/ref/ant_ref_fill.sby:count \
-	ref_giveup:formal/ref/ant_ref_fill.sby:giveup \
 	ref_stop:formal/ref/ant_ref_fill.sby:stop \
-	ref_cover:formal/ref/ant_ref_fill.sby:cover \
 	ref_valid_cover:formal/ref/ant_ref_valid.sby:valid_cover \
+	ing_cover:formal/ing/ant_ing.sby:cover \
+	ing_slots:formal/ing/ant_ing.sby:slots \
+	ing_data:formal/ing/ant_ing.sby:data \
+	ing_geom_wide:formal/ing/ant_ing.sby:geom_wide \
+	ing_geom:formal/ing/ant_ing.sby:geom \
 	tnr_cap:formal/tnr/ant_tnr_cap.sby:cap \
-	tnr_cap_cover:formal/tnr/ant_tnr_cap.sby:cap_cover
+	tnr_cap_cover:formal/tnr/ant_tnr_cap.sby:cap_cover \
+	ref_cover:formal/ref/ant_ref_fill.sby:cover \
+	ref_giveup:formal/ref/ant_ref_fill.sby:giveup \
+	ref_count:formal/ref/ant_ref_fill.sby:count
 
 .PHONY: formal
 

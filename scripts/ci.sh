@@ -4,17 +4,17 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 # CORE BUDGET
-# Every step asks for a number of cores and gets it in $n, capped at the budget, so a
-# smaller machine runs the same steps in more time.
+# Every step asks for a number of cores and gets them in $n, or fewer when fewer are free, so
+# a smaller machine runs the same steps in more time.
 budget=${CI_CORES:-$(nproc)}
 [ "$budget" -ge 1 ] 2> /dev/null || budget=1
 
 # STEPS
-# A step is a name, its cores, the steps it waits for and its command. A step waiting for
-# a build runs only if the build passed, and one waiting for "~name" runs once that step has
-# finished, whatever its result. A free core goes to the first waiting step in this list
-# that fits, so the longest chains come first. A build step is not counted as a check, but
-# a failed one is counted as a failure, and so is every step that needed it.
+# A step is a name, its cores, the steps it waits for and its command. A step waiting for a
+# build runs only if the build passed, and one waiting for "~name" runs once that step has
+# finished, whatever its result. Free cores go to the first waiting step in this list, so the
+# longest chains come first. A build is not counted as a check, but a failed build is counted
+# as a failure, and so is every step that needed it.
 names=()
 declare -A cores after command state started pids
 step() {
@@ -26,21 +26,21 @@ step() {
 }
 
 step formal 2 "" 'make formal FORMAL_JOBS=$n'
-step build-cov 2 "" 'make sim-cov SIM_JOBS=$n'
-step build-sim 2 "" 'make sim SIM_JOBS=$n'
-step test 4 "build-cov" 'make test TEST_JOBS=$n'
-step mutants 4 "build-sim" 'make mutants MUTANT_JOBS=$n'
-step build-macros 1 "" 'make sim-macros SIM_JOBS=$n'
-step build-reduced 1 "" 'make sim-reduced SIM_JOBS=$n'
+step build-cov 6 "" 'make sim-cov SIM_JOBS=$n'
+step test 6 "build-cov" 'make test TEST_JOBS=$n'
+step coverage 1 "~test" 'make coverage'
+step build-sim 4 "" 'make sim SIM_JOBS=$n'
+step mutants 6 "build-sim" 'make mutants MUTANT_JOBS=$n'
+step build-macros 2 "" 'make sim-macros SIM_JOBS=$n'
+step build-reduced 2 "" 'make sim-reduced SIM_JOBS=$n'
 step psnr 2 "build-sim" 'make psnr PSNR_JOBS=$n'
-step unit 1 "" 'make unit JOBS=$n'
-step elab 1 "" 'make elab'
-step lint 1 "" 'make lint'
-step accuracy 1 "" 'make accuracy'
-step regs 1 "" 'make regs'
 step test-reduced 2 "build-reduced" 'make test-reduced TEST_JOBS=$n JOBS=$n'
 step test-macros 2 "build-macros" 'make test-macros TEST_JOBS=$n'
-step coverage 1 "~test" 'make coverage'
+step unit 2 "" 'make unit JOBS=$n'
+step accuracy 1 "" 'make accuracy'
+step elab 1 "" 'make elab'
+step lint 1 "" 'make lint'
+step regs 1 "" 'make regs'
 
 passed=0
 failed=0
@@ -103,8 +103,8 @@ while :; do
       continue
     fi
     want=${cores[$name]}
-    [ "$want" -gt "$budget" ] && want=$budget
-    [ $((used + want)) -gt "$budget" ] && continue
+    [ "$want" -gt $((budget - used)) ] && want=$((budget - used))
+    [ "$want" -lt 1 ] && continue
     started[$name]=$(date +%s)
     n=$want bash -c "${command[$name]}" > "build/ci/$name.log" 2>&1 < /dev/null &
     pids[$!]=$name

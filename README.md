@@ -46,7 +46,7 @@ This is release 1.0. Its measured figures are under Measured results, each with 
 
 ## Building and testing
 
-The test command is `make ci` (CI runs it through `.ci/run`, which also installs NumPy and SciPy). It runs, in order:
+The test command is `make ci` (CI runs it through `.ci/run`, which also installs NumPy, SciPy and ccache). It runs these targets:
 
 | Target | What it does |
 | --- | --- |
@@ -55,17 +55,21 @@ The test command is `make ci` (CI runs it through `.ci/run`, which also installs
 | `make regs` | checks `sw/ant_regs.h` against the RTL's register include |
 | `make accuracy` | merge accuracy of the model against a float64 merge |
 | `make unit` | unit testbenches of `ant_ing`, `ant_me` and `ant_ref` |
-| `make test` | every top-level test on its fixed seeds, with every unit checker bound |
+| `make test` | every top-level test on its fixed seeds, with every unit checker bound, on the coverage build, leaving each run's coverage data |
 | `make test-macros` | short top-level tests with the RAM wrappers mapped to the macro models |
 | `make test-reduced` | short top-level tests and the `ant_ing` unit testbench of the reduced-size ingress build (`ANT_REDUCED`) |
 | `make psnr` | denoising figures on generated scenes at the register reset values |
-| `make coverage` | line and branch coverage per unit and the cover points |
+| `make coverage` | line and branch coverage per unit and the cover points, from the data of the last `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every mutant of the table against its catching test |
 
+`make sim`, `make sim-cov`, `make sim-macros` and `make sim-reduced` build the top-level testbench plain, with coverage counters, with the macro models and at reduced size. `make test TEST_COVERAGE=0` runs the list on the plain build.
+
+`scripts/ci.sh` runs these targets and the four builds side by side within the core count (`CI_CORES` sets another). The longest proof and the builds start first, and a step waits only for the build it uses. Each step prints one line with its result, its time and when it started, and the last line gives the passed and failed checks.
+
 Outside CI: `make full-frame` (three 3840 x 2160 frames), `make synth` (whole design), `make synth-unit-<unit>`, `make mem-table`, `make pnr` and `make gls`.
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and for the targets outside CI the OpenROAD flow scripts with the ASAP7 platform and Icarus Verilog.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, ccache if present (it speeds up the mutant builds), and for the targets outside CI the OpenROAD flow scripts with the ASAP7 platform and Icarus Verilog.
 
 ## Measured results
 
