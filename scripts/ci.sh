@@ -4,8 +4,9 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 # CORE BUDGET
-# Every step asks for a number of cores and gets them in $n, or fewer when fewer are free, so
-# a smaller machine runs the same steps in more time.
+# The cores a step asks for below are for 8 cores and are scaled to the budget. A step gets
+# them in $n, or fewer when fewer are free, so a smaller machine runs the same steps in more
+# time.
 budget=${CI_CORES:-$(nproc)}
 [ "$budget" -ge 1 ] 2> /dev/null || budget=1
 
@@ -19,7 +20,8 @@ names=()
 declare -A cores after command state started pids
 step() {
   names+=("$1")
-  cores[$1]=$2
+  cores[$1]=$((($2 * budget + 4) / 8))
+  [ "${cores[$1]}" -ge 1 ] || cores[$1]=1
   after[$1]=$3
   command[$1]=$4
   state[$1]=waiting
@@ -50,10 +52,13 @@ mkdir -p build/ci
 
 # REPORT
 finish() {
-  local name=$1 status=$2 took from summary p f
+  local name=$1 status=$2 took from cpu summary p f
   local log="build/ci/$name.log"
   took=$(($(date +%s) - ${started[$name]}))
   from=$((${started[$name]} - begin))
+  cpu=$(tail -1 "build/ci/$name.cpu" 2> /dev/null | tr 'ms' '  ' \
+    | awk 'NF == 4 {printf "%d", $1 * 60 + $2 + $3 * 60 + $4}')
+  took="${took}s, start +${from}s, n=${cores[$name]}, cpu ${cpu:-?}"
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" \
     | awk '{p += $1; f += $3} END {if (NR) printf "%d passed, %d failed", p, f}')
   if [ "$status" -eq 0 ]; then state[$name]=passed; else state[$name]=failed; fi
@@ -62,15 +67,15 @@ finish() {
     passed=$((passed + p))
     failed=$((failed + f))
     [ "$status" -ne 0 ] && [ "$f" -eq 0 ] && failed=$((failed + 1))
-    echo "$name: $summary, exit $status, ${took}s from +${from}s"
+    echo "$name: $summary, exit $status, ${took}s"
   elif [ "$status" -eq 0 ]; then
     case $name in
-      build-*) echo "$name: built, ${took}s from +${from}s" ;;
-      *) passed=$((passed + 1)); echo "$name: passed, ${took}s from +${from}s" ;;
+      build-*) echo "$name: built, ${took}s" ;;
+      *) passed=$((passed + 1)); echo "$name: passed, ${took}s" ;;
     esac
   else
     failed=$((failed + 1))
-    echo "$name: FAILED (exit $status), ${took}s from +${from}s"
+    echo "$name: FAILED (exit $status), ${took}s"
   fi
   if [ "$status" -ne 0 ]; then
     tail -25 "$log" | sed "s/^/  $name| /"
@@ -106,7 +111,8 @@ while :; do
     [ "$want" -gt $((budget - used)) ] && want=$((budget - used))
     [ "$want" -lt 1 ] && continue
     started[$name]=$(date +%s)
-    n=$want bash -c "${command[$name]}" > "build/ci/$name.log" 2>&1 < /dev/null &
+    n=$want bash -c "${command[$name]}"'
+      status=$?; times > "build/ci/$0.cpu"; exit $status' "$name" > "build/ci/$name.log" 2>&1 < /dev/null &
     pids[$!]=$name
     cores[$name]=$want
     state[$name]=running
