@@ -44,6 +44,18 @@ step elab 1 "" 'make elab'
 step lint 1 "" 'make lint'
 step regs 1 "" 'make regs'
 
+# TONE MAPPER
+# Its test list runs once, in the instrumented build, which fails on a failing run as well as on
+# coverage.
+step ltm-coverage 2 "" 'make ltm-coverage LTM_SIM_JOBS=$n LTM_COV_JOBS=$n'
+step ltm-mutants 3 "" 'make ltm-mutants LTM_MUTANT_JOBS=$n'
+step ltm-accuracy 1 "" 'make ltm-accuracy'
+step ltm-unit 2 "" 'make ltm-unit SIM_JOBS=$n'
+step ltm-formal 2 "" 'make ltm-formal LTM_FORMAL_JOBS=$n'
+step ltm-lint 1 "" 'make ltm-lint'
+step ltm-elab 1 "" 'make ltm-elab'
+step ltm-regs 1 "" 'make ltm-regs'
+
 passed=0
 failed=0
 used=0
