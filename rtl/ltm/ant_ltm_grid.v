@@ -105,7 +105,7 @@ module ant_ltm_grid (
 
   // FRAME CONTROL
   wire frame_started;
-  wire frame_active;
+  wire frame_active_next;
   wire frame_valid;
   wire frame_drop;
   wire [LTM_GX_W:0] frame_nx;
@@ -130,7 +130,7 @@ module ant_ltm_grid (
       .frame_splat_short(splat_short),
       .frame_build_done (build_done),
       .frame_started    (frame_started),
-      .frame_active     (frame_active),
+      .frame_active_next(frame_active_next),
       .frame_valid      (frame_valid),
       .frame_drop       (frame_drop),
       .frame_nx         (frame_nx),
@@ -227,7 +227,6 @@ module ant_ltm_grid (
   reg rd_en_q;
   reg [LTM_GX_W-1:0] rd_col_q;
   reg [Rows*SlotW-1:0] rd_slots_q;
-  reg prev_en_q;
   reg step_valid_q;
   reg step_vertex_q;
   reg step_left_edge_q;
@@ -244,20 +243,22 @@ module ant_ltm_grid (
 
   wire last_row;
   wire [LTM_GX_W-1:0] col_low;
+  wire [LTM_GX_W-1:0] vertex_col;
+  wire prev_req;  // smoothing read of the vertex this step completes
 
   assign last_row = (row_q == frame_ny - 1'b1);
-  assign col_low  = col_q[LTM_GX_W-1:0];
+  assign col_low = col_q[LTM_GX_W-1:0];
+  assign vertex_col = col_low - 1'b1;
+  assign prev_req = step && step_vertex && frame_smooth;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_en_q <= 1'b0;
-      prev_en_q <= 1'b0;
       step_valid_q <= 1'b0;
       step_free_up_q <= 1'b0;
       step_free_self_q <= 1'b0;
     end else begin
       rd_en_q <= step && !step_dummy;
-      prev_en_q <= step && step_vertex && frame_smooth;
       step_valid_q <= step;
       step_free_up_q <= step && (col_q == frame_nx - 1'b1) && (row_q != {(LTM_GY_W + 1) {1'b0}});
       step_free_self_q <= step && step_dummy && last_row;
@@ -273,7 +274,7 @@ module ant_ltm_grid (
     step_has_down_q <= !last_row;
     step_dummy_q <= step_dummy;
     step_row_q <= row_q[LTM_GY_W-1:0];
-    step_vcol_q <= col_low - 1'b1;
+    step_vcol_q <= vertex_col;
     step_last_q <= step_dummy && last_row;
     step_slot_up_q <= slot_of_row_q[row_up];
     step_slot_self_q <= slot_of_row_q[row_q[1:0]];
@@ -436,23 +437,10 @@ module ant_ltm_grid (
   wire [WordW-1:0] prev_word;
   wire [WordW-1:0] slice_upper;
   wire [WordW-1:0] slice_lower;
-  reg slice_en_q;
-  reg [LTM_GX_W-1:0] slice_col_q;
-  reg [LTM_GY_W-1:0] slice_row_q;
   reg [WordW-1:0] prev_q[0:PrevLat-1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slice_en_q <= 1'b0;
-    end else begin
-      slice_en_q <= ltm_slice_rd_en;
-    end
-  end
-
   always @(posedge clk) begin
-    slice_col_q <= ltm_slice_rd_col;
-    slice_row_q <= ltm_slice_rd_row;
-    prev_q[0]   <= prev_word;
+    prev_q[0] <= prev_word;
     for (stage = 1; stage < PrevLat; stage = stage + 1) begin
       prev_q[stage] <= prev_q[stage-1];
     end
@@ -467,15 +455,13 @@ module ant_ltm_grid (
   reg wr_last_q;
   reg [LTM_GY_W-1:0] t1_row_q;
   reg [LTM_GY_W-1:0] t2_row_q;
-  reg [LTM_GY_W-1:0] wr_row_q;
   reg [LTM_GX_W-1:0] t1_col_q;
   reg [LTM_GX_W-1:0] t2_col_q;
-  reg [LTM_GX_W-1:0] wr_col_q;
   reg [WordW-1:0] t1_new_q;
   reg [WordW-1:0] t2_new_q;
   reg [WordW-1:0] t1_prev_q;
   reg [WordW-1:0] t2_prev_q;
-  reg [WordW-1:0] wr_data_q;
+  wire [WordW-1:0] wr_data;  // registered in the banks
   reg [LTM_BINS*(LTM_LOG_W+1)-1:0] t1_diff_q;
   reg [LTM_BINS*ProdW-1:0] t2_prod_q;
 
@@ -503,8 +489,6 @@ module ant_ltm_grid (
     t2_new_q  <= t1_new_q;
     t2_prev_q <= t1_prev_q;
     wr_last_q <= t2_last_q;
-    wr_row_q  <= t2_row_q;
-    wr_col_q  <= t2_col_q;
   end
 
   generate
@@ -528,32 +512,34 @@ module ant_ltm_grid (
         t1_diff_q[bin*(LTM_LOG_W+1)+:LTM_LOG_W+1] <= {1'b0, quotient[bin*LTM_LOG_W+:LTM_LOG_W]} -
             {1'b0, prev_q[PrevLat-1][bin*LTM_LOG_W+:LTM_LOG_W]};
         t2_prod_q[bin*ProdW+:ProdW] <= prod;
-        wr_data_q[bin*LTM_LOG_W+:LTM_LOG_W] <= frame_smooth ?
-            acc[LTM_LOG_FRAC+:LTM_LOG_W] : t2_new_q[bin*LTM_LOG_W+:LTM_LOG_W];
       end
+
+      assign wr_data[bin*LTM_LOG_W+:LTM_LOG_W] = frame_smooth ?
+          acc[LTM_LOG_FRAC+:LTM_LOG_W] : t2_new_q[bin*LTM_LOG_W+:LTM_LOG_W];
     end
   endgenerate
 
   assign build_done = wr_en_q && wr_last_q;
 
   // GRID MEMORY
+  // Requests go to the memory one cycle before the RAM access, which registers them per bank.
   ant_ltm_grid_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .mem_active   (frame_active),
-      .mem_slice_en (slice_en_q),
-      .mem_slice_col(slice_col_q),
-      .mem_slice_row(slice_row_q),
-      .mem_prev_en  (prev_en_q),
-      .mem_prev_col (step_vcol_q),
-      .mem_prev_row (step_row_q),
-      .mem_wr_en    (wr_en_q),
-      .mem_wr_col   (wr_col_q),
-      .mem_wr_row   (wr_row_q),
-      .mem_wr_data  (wr_data_q),
-      .mem_upper    (slice_upper),
-      .mem_lower    (slice_lower),
-      .mem_prev     (prev_word)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mem_active_next(frame_active_next),
+      .mem_slice_en   (ltm_slice_rd_en),
+      .mem_slice_col  (ltm_slice_rd_col),
+      .mem_slice_row  (ltm_slice_rd_row),
+      .mem_prev_en    (prev_req),
+      .mem_prev_col   (vertex_col),
+      .mem_prev_row   (row_q[LTM_GY_W-1:0]),
+      .mem_wr_en      (t2_valid_q),
+      .mem_wr_col     (t2_col_q),
+      .mem_wr_row     (t2_row_q),
+      .mem_wr_data    (wr_data),
+      .mem_upper      (slice_upper),
+      .mem_lower      (slice_lower),
+      .mem_prev       (prev_word)
   );
 
   assign ltm_grid_rd_upper = slice_upper;

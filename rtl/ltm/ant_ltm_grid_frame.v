@@ -12,7 +12,7 @@ module ant_ltm_grid_frame (
     frame_splat_short,
     frame_build_done,
     frame_started,
-    frame_active,
+    frame_active_next,
     frame_valid,
     frame_drop,
     frame_nx,
@@ -44,7 +44,7 @@ module ant_ltm_grid_frame (
   input wire frame_splat_short;  // the splat broke the row order of the build
   input wire frame_build_done;  // last vertex of the build written
   output wire frame_started;
-  output wire frame_active;
+  output wire frame_active_next;  // active grid from the next cycle on
   output wire frame_valid;
   output wire frame_drop;
   output wire [LTM_GX_W:0] frame_nx;
@@ -163,7 +163,7 @@ module ant_ltm_grid_frame (
   end
 
   assign frame_started = started_q;
-  assign frame_active = active_q;
+  assign frame_active_next = frame_sof ? next_active : active_q;
   assign frame_valid = valid_q;
   assign frame_drop = drop_q;
   assign frame_nx = nx_q;

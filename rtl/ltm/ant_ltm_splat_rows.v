@@ -28,6 +28,11 @@ module ant_ltm_splat_rows (
   localparam integer Slots = LTM_SPLAT_SLOTS;
   localparam integer Cols = LTM_GRID_X_MAX;
   localparam integer ReadRows = LTM_SPLAT_RD_ROWS;
+  // A slot word is kept in two parts of 256 bits and one of 96, which the RAM wrapper places in
+  // two 64x256 and four 64x25 macros. The whole word would take 29 macros of 64x21.
+  localparam integer WideW = 256;
+  localparam integer WideParts = LTM_SPLAT_WORD_W / WideW;
+  localparam integer RestW = LTM_SPLAT_WORD_W - WideParts * WideW;
 
   input wire clk;
   input wire rst_n;
@@ -129,6 +134,7 @@ module ant_ltm_splat_rows (
   reg [LTM_SLOT_W-1:0] lane_slot_q[0:ReadRows-1];
   wire [LTM_SPLAT_WORD_W-1:0] f2_old;
   genvar slot;
+  genvar part;
   genvar lane;
 
   generate
@@ -156,17 +162,32 @@ module ant_ltm_splat_rows (
       assign ram_en = flush_read || flush_write || grid_read[slot];
       assign ram_addr = flush_write ? f3_col_q : (flush_read ? rows_flush_col : ltm_grid_rd_col);
 
+      for (part = 0; part < WideParts; part = part + 1) begin : g_wide
+        ant_ram_sp #(
+            .DEPTH (Cols),
+            .WIDTH (WideW),
+            .ADDR_W(LTM_GX_W)
+        ) u_ram (
+            .clk      (clk),
+            .ram_en   (ram_en),
+            .ram_we   (flush_write),
+            .ram_addr (ram_addr),
+            .ram_wdata(f3_data_q[part*WideW+:WideW]),
+            .ram_rdata(ram_rdata[slot][part*WideW+:WideW])
+        );
+      end
+
       ant_ram_sp #(
           .DEPTH (Cols),
-          .WIDTH (LTM_SPLAT_WORD_W),
+          .WIDTH (RestW),
           .ADDR_W(LTM_GX_W)
-      ) u_ram (
+      ) u_ram_rest (
           .clk      (clk),
           .ram_en   (ram_en),
           .ram_we   (flush_write),
           .ram_addr (ram_addr),
-          .ram_wdata(f3_data_q),
-          .ram_rdata(ram_rdata[slot])
+          .ram_wdata(f3_data_q[WideParts*WideW+:RestW]),
+          .ram_rdata(ram_rdata[slot][WideParts*WideW+:RestW])
       );
     end
 

@@ -39,8 +39,9 @@ module ant_ltm_grid_checker #(
     input logic prev_en_q,
     input logic slice_en_q,
     input logic wr_en_q,
-    input logic [5:0] wr_row_q,
-    input logic [5:0] wr_col_q,
+    input logic wr_req,
+    input logic [5:0] wr_req_row,
+    input logic [5:0] wr_req_col,
     input logic mem_active
 );
 
@@ -89,7 +90,7 @@ module ant_ltm_grid_checker #(
       wr_en_q |-> !complete_q[!active_q]);
   a_write_inside_grid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_en_q |-> {1'b0, wr_row_q} < frame_ny && {1'b0, wr_col_q} < frame_nx);
+      wr_req |-> {1'b0, wr_req_row} < frame_ny && {1'b0, wr_req_col} < frame_nx);
 
   // SWAP RULES
   a_swap_at_sof :
@@ -229,10 +230,11 @@ bind ant_ltm_grid ant_ltm_grid_checker #(
     .reported_q          (reported_q),
     .row_q               (row_q),
     .step                (step),
-    .prev_en_q           (prev_en_q),
-    .slice_en_q          (slice_en_q),
+    .prev_en_q           (u_mem.prev_en_q),
+    .slice_en_q          (u_mem.slice_en_q),
     .wr_en_q             (wr_en_q),
-    .wr_row_q            (wr_row_q),
-    .wr_col_q            (wr_col_q),
-    .mem_active          (u_mem.mem_active)
+    .wr_req              (t2_valid_q),
+    .wr_req_row          (t2_row_q),
+    .wr_req_col          (t2_col_q),
+    .mem_active          (u_mem.active_q)
 );

@@ -280,14 +280,28 @@ module tb_ltm_grid;
   endfunction
 
   // BANK ACCESS
+  // A bank word is kept in seven 30-bit parts, part 0 in the low bits.
+`define LTM_TB_BANK_WORD(bank) \
+  {dut.u_mem.g_bank[bank].g_part[6].u_ram.g_array.ram_array[addr], \
+   dut.u_mem.g_bank[bank].g_part[5].u_ram.g_array.ram_array[addr], \
+   dut.u_mem.g_bank[bank].g_part[4].u_ram.g_array.ram_array[addr], \
+   dut.u_mem.g_bank[bank].g_part[3].u_ram.g_array.ram_array[addr], \
+   dut.u_mem.g_bank[bank].g_part[2].u_ram.g_array.ram_array[addr], \
+   dut.u_mem.g_bank[bank].g_part[1].u_ram.g_array.ram_array[addr], \
+   dut.u_mem.g_bank[bank].g_part[0].u_ram.g_array.ram_array[addr]}
+
   function automatic logic [WordW-1:0] bank_word(int grid, int parity, int addr);
+    logic [7*30-1:0] parts;
     case (grid * 2 + parity)
-      0: return dut.u_mem.g_bank[0].u_ram.g_array.ram_array[addr];
-      1: return dut.u_mem.g_bank[1].u_ram.g_array.ram_array[addr];
-      2: return dut.u_mem.g_bank[2].u_ram.g_array.ram_array[addr];
-      default: return dut.u_mem.g_bank[3].u_ram.g_array.ram_array[addr];
+      0: parts = `LTM_TB_BANK_WORD(0);
+      1: parts = `LTM_TB_BANK_WORD(1);
+      2: parts = `LTM_TB_BANK_WORD(2);
+      default: parts = `LTM_TB_BANK_WORD(3);
     endcase
+    return parts[WordW-1:0];
   endfunction
+
+`undef LTM_TB_BANK_WORD
 
   task automatic check_build(params_t p);
     int grid = !dut.u_frame.active_q;
