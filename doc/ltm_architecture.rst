@@ -106,6 +106,7 @@ Every array over 4,096 bits is a single-port SRAM behind the ``ant_ram_sp`` wrap
 
 - The slicer reads one word from each parity bank of the active grid once per vertex column, at most once every S/4 beats. The grid builder reads the active grid for temporal smoothing in the other cycles and writes the build grid, whose banks the slicer never reads.
 - The splat keeps the vertex column it is filling in registers and adds it into its row accumulator when the column changes. The first flush into a row slot after reset or after the grid builder freed it writes instead of adding.
+- A grid bank is stored as seven 30-bit parts, which the RAM wrapper places in 35 macros of 256x32 per bank. Each bank registers its own enable, address and write data, so no request net reaches the macros of all four banks. A splat slot is stored as two 256-bit parts and one 96-bit part, in two 64x256 and four 64x25 macros. Whole words would take 200 macros of 64x21 per grid bank and 29 per slot.
 
 Frame sequence
 ==============
