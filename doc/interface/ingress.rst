@@ -183,7 +183,18 @@ The rows combine. A line of 1000 beats without ``tlast`` at W = 3840 is short an
 Frame timeout
 -------------
 
-If a frame is open and not timed out, and the last beat of any exposure (or the opening frame start) was in cycle t, the frame times out in cycle t + FTO unless a beat arrives in cycles t+1 to t+FTO. FTO = 0 disables the timeout. On timeout EV_FRAME_TIMEOUT pulses, the line in progress ends without ``tlast``, held lines become final, every line the frame still owes is declared missing, and every later line is dropped at the port until the frame closes. The stored lines are released as usual and free their slots, so the pool is empty when the frame closes. The timeout also runs while only the output is stalled.
+A frame owes a line while some line y < H of an enabled exposure is neither final nor declared missing. A line is final once it is stored, has ended and is not held. After the decisions of a cycle the frame owes nothing if every one of these holds:
+
+- exposure 0: C0 >= H,
+- each started exposure e > 0: the index its next line would take is H or more, or C0 >= H + s_e + 2 (the backstop of line H-1, with s_e one larger after a moved frame start),
+- each unstarted exposure e > 0 with e < N: C0 is past its window (the right column of the window table),
+- no stored line is in progress and no line is held.
+
+Disabled exposures (e >= N) owe nothing. Once a frame owes nothing it stays so until it closes, because every later line is dropped at the port as an extra line, a line past its backstop or a line of an exposure without a frame start.
+
+If a frame is open, not timed out and owes a line, and the last beat of any exposure (or the opening frame start) was in cycle t, the frame times out in cycle t + FTO unless a beat arrives in cycles t+1 to t+FTO or the frame owes nothing after the decisions of cycle t+FTO-1. FTO = 0 disables the timeout. On timeout EV_FRAME_TIMEOUT pulses, the line in progress ends without ``tlast``, held lines become final, every line the frame still owes is declared missing, and every later line is dropped at the port until the frame closes. The stored lines are released as usual and free their slots, so the pool is empty when the frame closes.
+
+The output handshake plays no part in the timeout. A frame that owes nothing waits for the output as long as the output is held off, and it closes without EV_FRAME_TIMEOUT when its EOF beat transfers. Every beat and the opening frame start restart the timer, and FTO is taken again at every frame open, so nothing of the timer carries over from one frame to the next.
 
 Frame fault
 -----------

@@ -22,6 +22,10 @@ module ant_ing_checker #(
     input logic                ing_al_valid,
     input logic [  SLOT_W-1:0] ing_al_slot,
     input logic [   SLOTS-1:0] pool_valid,
+    input logic [   SLOTS-1:0] pool_done,
+    input logic [   SLOTS-1:0] pool_hold,
+    input logic [        12:0] ing_next1,
+    input logic [        12:0] ing_next2,
     input logic [         2:0] al_fr_valid,
     input logic [3*SLOT_W-1:0] al_fr_slot,
     input logic                period_end,
@@ -159,6 +163,30 @@ module ant_ing_checker #(
   a_no_alloc_timed_out :
   assert property (@(posedge clk) disable iff (!rst_n) ing_tout && ing_open |-> !ing_al_valid);
 
+  // NO TIMEOUT ONCE NOTHING IS OWED
+  // Every line below H of every enabled exposure has a number or is past its backstop or window,
+  // and no slot is still filling or held, so the output may be held off for any time.
+  logic [ 2:0] owed;
+  logic [12:0] next_index[1:2];
+
+  always_comb begin
+    next_index[1] = ing_next1;
+    next_index[2] = ing_next2;
+    owed[0] = ing_c0 < {1'b0, ing_height};
+    for (int e = 1; e < 3; e++) begin
+      if (ing_expn <= 2'(e)) owed[e] = 1'b0;
+      else if (ing_started[e-1])
+        owed[e] = next_index[e] < {1'b0, ing_height}
+            && {1'b0, ing_height} + stagger[e] + 13'd2 > ing_c0;
+      else owed[e] = ing_c0 <= (e == 1 ? Window1 : window2);
+    end
+  end
+
+  a_no_timeout_nothing_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_open && !ing_tout && owed == 3'd0 && (pool_valid & (~pool_done | pool_hold)) == '0
+      |=> !ing_tout);
+
   // TIMEOUT CLOSES THE FRAME
   // Counted in cycles the output could move, so back-pressure does not stretch the bound.
   a_timeout_bound :
@@ -199,6 +227,10 @@ bind ant_ing ant_ing_checker #(
     .ing_al_valid (ing_al_valid),
     .ing_al_slot  (ing_al_slot),
     .pool_valid   (pool_valid),
+    .pool_done    (pool_done),
+    .pool_hold    (pool_hold),
+    .ing_next1    (ing_next1),
+    .ing_next2    (ing_next2),
     .al_fr_valid  (al_fr_valid),
     .al_fr_slot   (al_fr_slot),
     .period_end   (u_port.boundary),

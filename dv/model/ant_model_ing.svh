@@ -386,7 +386,8 @@ class ant_model_ing;
     return lto;
   endfunction
 
-  // Runs the timers up to the cycle; a beat in that cycle may still stop them.
+  // Runs the timers up to the cycle; a beat in that cycle may still stop them. A frame whose
+  // lines are all final owes the sensor nothing, so its timeout stops.
   function void run_timers(longint cycle, bit with_beat, bit real_start0);
     longint t_close;
     longint t_virtual;
@@ -395,7 +396,7 @@ class ant_model_ing;
     forever begin
       t_close = (open && all_final) ? eof_cycle : NEVER;
       t_virtual = (open && !timed_out && lto != 0) ? last_start0 + line_interval() : NEVER;
-      t_timeout = (open && !timed_out && fto != 0) ? last_beat + fto : NEVER;
+      t_timeout = (open && !timed_out && !all_final && fto != 0) ? last_beat + fto : NEVER;
       if (!(t_close < cycle || (with_beat && t_close == cycle))) t_close = NEVER;
       if (!(t_virtual < cycle || (with_beat && t_virtual == cycle && !real_start0)))
         t_virtual = NEVER;

@@ -158,6 +158,57 @@ class test_ing_edge_losses extends ant_test;
   endtask
 endclass
 
+// OUTPUT HELD OFF AFTER A CLEAN FRAME
+// Staggers of at most 2. The output is held off from period H-16 of frame 1 until two frame
+// timeouts after its last input line has ended. The units behind ingress take only a few more
+// lines once the output stops, so ingress keeps the last lines of the frame in its pool for longer
+// than the timeout. Every line has arrived by then, so the frame owes the sensor nothing and must
+// not time out. STATUS.BUSY, read one timeout and two line periods after the last line, shows that
+// the ingress frame was still open then, held by the output and not by a late line.
+class test_ing_held_output extends ant_test;
+  int stall_lines = 16;  // line periods of input from the start of the stall to line H-1
+
+  function new(ant_env e);
+    super.new(e);
+    void'($value$plusargs("STALL_LINES=%d", stall_lines));
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame held;
+    longint lines_done;  // every line of frame 1 has ended by this cycle
+    longint check_at;
+    longint period;
+    bit [31:0] status;
+
+    setup();
+    period = longint'(cfg.line_period());
+    send(frame(rng.range(0, 2), rng.range(0, 2)));
+    held = frame(rng.range(0, 2), rng.range(0, 2));
+    held.vblank = held.offset(2) + 4 + 2 * int'(cfg.fto / cfg.line_period()) + held.min_vblank();
+    send(held);
+    send(frame(rng.range(0, 2), rng.range(0, 2)));
+
+    lines_done = held.start_cycle + longint'(int'(cfg.height) + held.offset(2) + 1) * period;
+    check_at = lines_done + longint'(cfg.fto) + 2 * period;
+    wait_period(held, int'(cfg.height) - stall_lines);
+    env.sink.stall_left = int'(check_at + longint'(cfg.fto) - env.now());
+    env.wait_until(check_at);
+    env.apb.read(ANT_REG_STATUS, status);
+    if (!status[0])
+      ant_log::error({"STATUS.BUSY low a timeout after the last line, so the output never held ",
+                      "the frame"});
+    env.drain();
+
+    expect_counter(ANT_EV_FRAME_TIMEOUT, 0);
+    expect_counter(ANT_EV_POOL_FULL, 0);
+    if (env.model.ing.overflow_q.size() != 0)
+      ant_log::error("the pool overflowed in the model, so a frame went unchecked");
+    if (env.sb.frames_data_checked != 3)
+      ant_log::error($sformatf("%0d of 3 frames had their data checked",
+                               env.sb.frames_data_checked));
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_ing(string name, ant_env env);
   case (name)
@@ -167,6 +218,10 @@ function automatic ant_test make_test_ing(string name, ant_env env);
     end
     "ing_balance2_saturate": begin
       test_ing_balance_saturate t = new(env, 2);
+      return t;
+    end
+    "ing_held_output": begin
+      test_ing_held_output t = new(env);
       return t;
     end
     "ing_edge_losses": begin

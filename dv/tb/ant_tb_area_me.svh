@@ -248,9 +248,7 @@ class test_me_enable_toggle extends test_motion;
     cfg.derive();
     period = int'(cfg.line_period());
 
-    // The frame timeout also runs while only the output stalls, which the model does not see, so
-    // it is set well above the longest fill stall. The read watchdog is at its largest value.
-    cfg.fto = 128 * period;
+    // The read watchdog is at its largest value.
     cfg.rd_wdog = 65535;
   endfunction
 

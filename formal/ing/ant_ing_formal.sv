@@ -142,19 +142,25 @@ module ant_ing_formal (
 
   // QUIET TRACKING
   // Cycles in which the output stalls do not count, so back-pressure does not stretch the bound.
+  // A frame is settled once it has timed out or owes no line.
   wire counted = busy && (!tri_valid || dpc_tri_ready);
+  wire settled = dut.ing_tout || !dut.u_port.owing;
   logic [7:0] quiet_q;
-  logic [7:0] since_tout_q;
+  logic [7:0] idle_q;  // every cycle since the last beat, stalls included
+  logic [7:0] since_settled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q      <= '0;
-      since_tout_q <= '0;
+      quiet_q         <= '0;
+      idle_q          <= '0;
+      since_settled_q <= '0;
     end else begin
       if (!busy || s_axis_tvalid) quiet_q <= '0;
       else if (counted && quiet_q != 8'hFF) quiet_q <= quiet_q + 1'b1;
-      if (!busy || !dut.ing_tout) since_tout_q <= '0;
-      else if (counted && since_tout_q != 8'hFF) since_tout_q <= since_tout_q + 1'b1;
+      if (!busy || s_axis_tvalid) idle_q <= '0;
+      else if (idle_q != 8'hFF) idle_q <= idle_q + 1'b1;
+      if (!busy || !settled) since_settled_q <= '0;
+      else if (counted && since_settled_q != 8'hFF) since_settled_q <= since_settled_q + 1'b1;
     end
   end
 
@@ -227,13 +233,26 @@ module ant_ing_formal (
     slot_bad[10] = !busy && pool_valid != '0;
   end
 
-  // After a timeout every line is complete or missing. The slot task proves this of the unit; the
-  // timeout task cuts the line decision free and takes it as given.
-  wire resolve_bad = busy && dut.ing_tout && since_tout_q >= 8'd2 && dut.u_align.line_ok != 3'b111;
+  // After a timeout every line is complete or missing, and so is every line the aligner looks up
+  // once the frame owes nothing. The slot task proves this of the unit; the timeout task cuts the
+  // line decision free and takes it as given.
+  wire  resolve_due = busy && since_settled_q >= 8'd2 && (dut.ing_tout || !dut.u_align.y_done_q);
+  wire  resolve_bad = resolve_due && dut.u_align.line_ok != 3'b111;
+
+  // A frame that owes nothing keeps owing nothing until it closes, so the timer cannot restart on
+  // it. The slot task proves this too, and the timeout task takes it as given.
+  logic owed_nothing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed_nothing_q <= 1'b0;
+    else owed_nothing_q <= busy && !dut.ing_tout && !dut.u_port.owing;
+  end
+
+  wire owing_bad = owed_nothing_q && busy && dut.u_port.owing;
 
 `ifdef ING_TOUT
-  always_comb
-    if (busy && dut.ing_tout && since_tout_q >= 8'd2) assume (dut.u_align.line_ok == 3'b111);
+  always_comb if (resolve_due) assume (dut.u_align.line_ok == 3'b111);
+  always_comb if (rst_n && !init_q) assume (!owing_bad);
 `endif
 
   // SLOT TASK INVARIANTS
@@ -260,7 +279,7 @@ module ant_ing_formal (
   logic [12:0] line_next[3];
   logic [12:0] backstop[3];
   logic [12:0] window[3];
-  logic [20:0] inv_bad;
+  logic [21:0] inv_bad;
 
   always_comb begin
     stage_valid = {
@@ -408,13 +427,14 @@ module ant_ing_formal (
       if (dut.u_port.cur_active_q && dut.u_port.cur_store_q) inv_bad[19] = 1'b1;
     end
     inv_bad[20] = resolve_bad;
+    inv_bad[21] = owing_bad;
   end
 
   always_comb begin
     tout_bad = '0;
-    tout_bad[0] = busy && !dut.ing_tout && quiet_q > 8'(FTO + 1);
-    tout_bad[1] = busy && dut.ing_tout && quiet_q > since_tout_q + 8'(FTO + 2);
-    tout_bad[2] = since_tout_q > 8'(RELEASE_BOUND);
+    tout_bad[0] = busy && !settled && quiet_q > 8'(FTO + 1);
+    tout_bad[1] = busy && settled && quiet_q > since_settled_q + 8'(FTO + 2);
+    tout_bad[2] = since_settled_q > 8'(RELEASE_BOUND);
     tout_bad[3] = quiet_q > 8'(QUIET_BOUND);
   end
 
@@ -430,8 +450,9 @@ module ant_ing_formal (
       cover (xfer && eof && !dut.ing_tout && expn_q == 2'd1);
       cover (xfer && eof && dut.ing_tout && expn_q == 2'd3);
       cover (al_valid && pool_valid == 4'b1110);
-      cover (xfer && eof && dpc_tri_ready && since_tout_q >= 8'(RELEASE_BOUND - 6));
+      cover (xfer && eof && dpc_tri_ready && since_settled_q >= 8'(RELEASE_BOUND - 6));
       cover (busy && quiet_q >= 8'(QUIET_BOUND - 6));
+      cover (xfer && eof && !dut.ing_tout && idle_q > 8'(FTO + 2));
 `endif
 `ifdef ING_SLOTS
       a_slots : assert (slot_bad == '0);

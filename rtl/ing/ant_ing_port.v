@@ -175,6 +175,26 @@ module ant_ing_port #(
 
   assign tail = c0_q >= {1'b0, height_q};
 
+  // LINES OWED
+  // The frame owes the sensor a line until every line of every enabled exposure has ended in a
+  // slot, unheld, or is declared missing. The frame timeout runs only while a line is owed, so an
+  // output held off after the last line does not time the frame out.
+  wire [ING_C0_W-1:0] height_wide;
+  wire [ING_C0_W-1:0] last_limit1;  // C0 that declares line H-1 missing
+  wire [ING_C0_W-1:0] last_limit2;
+  wire                owes1;
+  wire                owes2;
+  wire                owing;
+
+  assign height_wide = {1'b0, height_q};
+  assign last_limit1 = height_wide + {{(ING_C0_W - ING_STAG_W) {1'b0}}, backstop_q[0]} - 1'b1;
+  assign last_limit2 = height_wide + {{(ING_C0_W - ING_STAG_W) {1'b0}}, backstop_q[1]} - 1'b1;
+  assign owes1 = expn_q > 2'd1 && (started_q[0] ? next_q[0] < height_wide && c0_q < last_limit1
+      : c0_q <= ING_WINDOW1);
+  assign owes2 = expn_q > 2'd2 && (started_q[1] ? next_q[1] < height_wide && c0_q < last_limit2
+      : c0_q <= {{(ING_C0_W - ING_STAG_W) {1'b0}}, window2_q});
+  assign owing = !tail || owes1 || owes2 || (cur_active_q && cur_store_q) || held_q != 2'd0;
+
   ant_ing_timer u_timer (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -182,6 +202,7 @@ module ant_ing_port #(
       .tim_cfg_fto    (cfg_fto),
       .tim_cfg_lto    (cfg_lto),
       .tim_active     (active),
+      .tim_owing      (owing),
       .tim_beat       (in_valid_q),
       .tim_exp0_start (exp0_start),
       .tim_boundary   (boundary),

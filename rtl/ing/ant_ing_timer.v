@@ -6,6 +6,7 @@ module ant_ing_timer (
     tim_cfg_fto,
     tim_cfg_lto,
     tim_active,
+    tim_owing,
     tim_beat,
     tim_exp0_start,
     tim_boundary,
@@ -27,6 +28,7 @@ module ant_ing_timer (
   input wire [ANT_CFG_FTO_W-1:0] tim_cfg_fto;
   input wire [ANT_CFG_LTO_W-1:0] tim_cfg_lto;
   input wire tim_active;
+  input wire tim_owing;  // a line of the frame is still owed
   input wire tim_beat;
   input wire tim_exp0_start;  // real exposure-0 line start
   input wire tim_boundary;  // real or virtual exposure-0 line start
@@ -56,7 +58,7 @@ module ant_ing_timer (
   assign period_eighth = line_timer_q[ANT_CFG_LTO_W-1:3] + {{(ANT_CFG_LTO_W - 4) {1'b0}}, &line_timer_q[2:0]};
   assign limit = (tim_tail && period_ok_q) ? period_last_q : lto_last_q;
   assign tim_virtual_due = tim_active && lto_q != {ANT_CFG_LTO_W{1'b0}} && line_timer_q == limit;
-  assign tim_timeout = tim_active && fto_q != {ANT_CFG_FTO_W{1'b0}} && !tim_beat
+  assign tim_timeout = tim_active && tim_owing && fto_q != {ANT_CFG_FTO_W{1'b0}} && !tim_beat
       && frame_timer_q == fto_q - 1'b1;
   assign virtual_start = tim_boundary && !tim_exp0_start;
   assign tim_late = real_q && period_ok_q && line_timer_q >= late_from_q;
@@ -104,7 +106,7 @@ module ant_ing_timer (
       // Frame timer
       if (tim_beat) begin
         frame_timer_q <= {ANT_CFG_FTO_W{1'b0}};
-      end else if (tim_active && frame_timer_q != {ANT_CFG_FTO_W{1'b1}}) begin
+      end else if (tim_active && tim_owing && frame_timer_q != {ANT_CFG_FTO_W{1'b1}}) begin
         frame_timer_q <= frame_timer_q + 1'b1;
       end
     end

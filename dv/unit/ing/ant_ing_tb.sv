@@ -233,6 +233,12 @@ module ant_ing_tb;
     return m_resolved(0, y) && m_resolved(1, y) && m_resolved(2, y);
   endfunction
 
+  // The frame owes a line until every line of every exposure is resolved.
+  function automatic bit m_owing();
+    for (int y = 0; y < m_h; y++) if (!m_line_resolved(y)) return 1;
+    return 0;
+  endfunction
+
   // Last C0 that takes exposure e's frame start.
   function automatic int m_window(int e);
     if (e == 1) return STAGGER + 1;
@@ -271,7 +277,7 @@ module ant_ing_tb;
     bit lstart = v && (!m_cur_act || sof || x != m_cur_exp);
     bit active = m_open && !m_tout;
     bit e0s = lstart && x == 0 && active;
-    bit tof = active && m_fto != 0 && !v && (t - m_ft_last == m_fto);
+    bit tof = active && m_fto != 0 && !v && (t - m_ft_last == m_fto) && m_owing();
     int interval = (m_c0 >= m_h && m_per_ok) ? m_per : m_lto;
     bit virt = active && m_lto != 0 && !e0s && !tof && (t - m_lt_last == interval);
     bit bnd = e0s || virt;
@@ -782,6 +788,25 @@ module ant_ing_tb;
     clear_plan();
     gen_frame(3, cfg_h, 8, 2, 4, period, order012, blank3);
     drain();
+
+    // Output held off long past the frame timeout once every line has arrived, or once the lost
+    // last line of exposure 2 is declared missing
+    $display("test: output held after the last line");
+    start_at_cursor();
+    mark_events();
+    ready_p = 1.0;
+    for (int i = 0; i < 2; i++) begin
+      clear_plan();
+      if (i == 1) f_lost[2][cfg_h-1] = 1;
+      stall_from = cursor + period * cfg_h;
+      stall_to = stall_from + 10 * cfg_fto;
+      gen_frame(3, cfg_h, 8, 2, 4, period, order012, 12 * cfg_fto);
+      drain();
+    end
+    if (events_since(ANT_EV_FRAME_TIMEOUT) != 0)
+      fail($sformatf("%0d frame timeouts with only the output held off",
+                     events_since(ANT_EV_FRAME_TIMEOUT)));
+    ready_p = 0.6;
     cfg_fto = 5000;
 
     // Pool full under a stalled output

@@ -203,7 +203,6 @@ This is release 1.0. Every feature listed above is built and tested, and nothing
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, except in the frame a give-up cuts.
 - Mutants M33 (reset value of a binning stage's valid in `ant_me_bin`) and M38 (reset value of the ingress frame parity) survive every test and are listed as known survivors. Both change a reset value that no output can show, but eqy on their modules cannot prove that. Two further rows (M01, M17) are waived with a reason, M03 is proved equivalent.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
-- The model does not see output stalls, which the frame timeout also counts, so tests that stall the output for long raise FRAME_TIMEOUT (`me_enable_toggle` uses 128 line periods).
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
 - At F = 0 the merge error passes 0.5% up to about 107 codes in `make accuracy`. Rounding to whole codes alone passes it below 100 codes, so this is a limit of the 20-bit format.
