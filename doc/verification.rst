@@ -180,6 +180,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - ing_edge_losses
      - Five frames. In frame 1 exposure 0 loses the line of the period in which exposure 1's frame start falls (line 6 at stagger 6 and 6), and in frame 3 that of exposure 2's frame start (line 12 at stagger 4 and 8). In frame 2, at stagger 8 and 8, exposures 1 and 2 lose lines H-3 and H-2, which come after exposure 0's last line. With ``ANT_REDUCED`` a stagger of 8 becomes 6
      - In every output frame the lines with a repaired tag are exactly the lost lines. A frame start counted in the wrong period, or a tail loss found at the wrong line, would tag another line
+   * - ing_held_output
+     - Three frames at staggers of at most 2. The output is held off from line period H-16 of frame 1 until two frame timeouts after its last input line, and frame 2 follows once that hold is over
+     - FRAME_TIMEOUT and POOL_FULL stay zero, every frame's data checked, and STATUS.BUSY is still high one timeout and two line periods after frame 1's last line, so the output and not the sensor held the frame
    * - repair_short_long
      - Short, long and no-``tlast`` lines, a one-beat last line
      -
@@ -306,6 +309,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - reset_mid_search
      - 256 x 96, every frame-level register at its reset value apart from FRAME_SIZE, the two timeouts and CTRL.EN, so ME_EN, GHOST_EN and DPCD_EN are on. Six frames of a texture moving by a random non-zero even step of up to 16 pixels per axis. rst_n is asserted for 2 to 8 cycles while tile row r of frame 2 is searched, after 1 to 144 of its refine request cycles and 0 to 15 more cycles, with r = 0 on seeds 1, 4, ..., r = 4 on seeds 2, 5, ... and a random middle row otherwise. Read latency 9 to 12 line periods and write responses 8 to 15 periods late, so that reads or write responses are owed at the reset. Registers and tables are written again after the ID read, and frames 3 to 5 follow on the sensor's timeline
      - Frames 0 and 1 closed and searched before the reset. The reset comes before frame 2's last input line with a burst owed. Frame 3 starts after the registers are written again, restarts and issues no refine request, frames 4 and 5 search and reach the denoiser with their own steps as vectors. FRAME_DONE = 3 and REF_RESTART = 1 after the reset
+   * - reset_tile_row_end
+     - ME_EN = 1, 128 x 64, line period 768 cycles. Eight frames of a texture moving by even steps of up to 16 pixels. Frame 2 has no stagger, and rst_n is asserted for 5 cycles in the line blanking right after line 15 (even seeds) or 31 (odd seeds) of frame 2 has been binned by the motion search, so that the search's first binning stage still holds the last word of a tile row. Registers and tables are written again after the ID read, and frames 3 to 7 follow on the sensor's timeline
+     - Frame 3 restarts, frames 4 to 7 search and reach the denoiser with their own steps as vectors. FRAME_DONE = 5 and REF_RESTART = 1 after the reset
    * - throughput_4k
      - W = 3840, H = 48, two frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32, four exposure-2 lines and one exposure-1 line a period late per frame. Read latency 100 to 400 cycles, 30% R gaps, AWREADY 40%, WREADY 70%, ARREADY 60%. Output ready 70% with stalls of up to 1.5 LP at least 6 LP apart
      - Both frames match, the second with a reference. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero
@@ -325,7 +331,7 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
      - W = 3840, H = 64, three frames at the 4,259-cycle period, three exposures of 960 beats a line, s1 = 16, s2 = 32. ME_EN, GHOST_EN, DPCD_EN and DPCS_EN on, 48 stuck pixels and a map of about 90 entries loaded after reset. A texture moving by a random even vector of up to 16 pixels per axis from frame to frame. DRAM and output as in ``throughput_4k``
      - Every frame matches, two with a reference, refine requests seen, beats with each non-zero step as vector. POOL_FULL, LINE_DROP, FRAME_DROP and LINE_MISSING are zero, both DPC counters above zero
    * - me_enable_toggle
-     - Twelve frames, W = 256 on even seeds and 512 on odd ones, H = 128, three exposures. ME_EN committed per frame as 0, 1, 0, 1, 1, 0, 1 and then at random, the reference valid from frame 1 on. A texture with a distinct even global step per frame and a 64 x 48 object with its own motion. Read latency of 4 to 12 line periods with R gaps, and 30 to 40 line periods for the reads of the last 24 lines of every ME_EN = 0 frame, so that its fill ends after its last input line (REF_RD_WDOG at 65535, FRAME_TIMEOUT at 128 periods, because the model does not see the output stall that the timeout also counts)
+     - Twelve frames, W = 256 on even seeds and 512 on odd ones, H = 128, three exposures. ME_EN committed per frame as 0, 1, 0, 1, 1, 0, 1 and then at random, the reference valid from frame 1 on. A texture with a distinct even global step per frame and a 64 x 48 object with its own motion. Read latency of 4 to 12 line periods with R gaps, and 30 to 40 line periods for the reads of the last 24 lines of every ME_EN = 0 frame, so that its fill ends after its last input line (REF_RD_WDOG at 65535)
      - Every frame matches, frame 0 restarted and no later one, refine requests in ME_EN = 1 frames only, each searched frame's global step and object vector reach the denoiser, and at least one ME_EN = 0 frame had its fill end after its input
    * - me_full_frame
      - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
@@ -524,6 +530,7 @@ The same target then runs the unit testbench of ``ant_ing`` built with ``ANT_RED
 - The clean frames raise no event.
 - The frame whose exposures start past both windows has exposure 1's frame start rejected. Exposure 2's comes after the frame has closed.
 - The pool-full frame drops lines for lack of a slot.
+- No frame times out while the output is held off for ten frame timeouts after its last line has arrived, in a clean frame and in one whose exposure 2 lost line H-1, which the backstop declares missing.
 - Every frame's line 0 leaves the unit within 25 cycles of the cycle the model resolved it. The runs took 7 to 11 cycles at both sizes. An exposure given up late keeps the data right and need not fill a 30-slot pool, so only this timing shows it.
 
 A copy of ``ant_ing_port`` that sets exposure 2's window 16 lines past exposure 1's frame start instead of the maximum stagger passes the full-size testbench, as it should. With ``ANT_REDUCED`` it fails on all four seeds, first in ``a_missing_exp2`` and, with the assertions not stopping the run, in 7 frames whose line 0 left up to 1,008 cycles late and in 22 pool drops at a small stagger.
