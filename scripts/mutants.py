@@ -11,6 +11,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+MAX_WAIVED = 2
+XPROP_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "3600"))
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "build", "test"]
 
 # Fixed operator list, tried in this order on a drawn line.
@@ -78,7 +80,7 @@ def load():
 
 def save(rows):
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -163,13 +165,11 @@ def run_test(work, test):
 EQY_SCRIPT = """[gold]
 read_slang -I {gold}/rtl/include --top {top} {gold_files}
 hierarchy -top {top}
-blackbox ant_ram_sp* ant_ram_1r1w*
 prep -top {top}
 
 [gate]
 read_slang -I {gate}/rtl/include --top {top} {gate_files}
 hierarchy -top {top}
-blackbox ant_ram_sp* ant_ram_1r1w*
 prep -top {top}
 
 [strategy sby]
@@ -202,29 +202,134 @@ def prove_equal(row, work):
     return result.returncode == 0 and "DONE (PASS" in result.stdout
 
 
-def judge(row):
-    if row["test"].startswith("eqy:"):
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
+XPROP_READ = """read_slang -I rtl/include --top mut_{unit}_unit {rtl} unit.sv
+hierarchy -top mut_{unit}_unit
+proc
+flatten
+"""
+
+XPROP_QUERY = XPROP_READ + """select -set target w:*.{register} %ci1 t:$aldff %i
+tee -q -o target.txt dump @target
+"""
+
+# Small memories become flops. A large one is cut free, which the unit's harness must allow by
+# checking that nothing unknown reaches its ports. Undefined constants of the design become free
+# values, so that the register's reset value is the only source of x.
+XPROP_SBY = """[options]
+mode prove
+timeout {timeout}
+
+[engines]
+abc pdr
+
+[script]
+""" + XPROP_READ + """memory_collect
+memory_map -formal t:$mem_v2 r:SIZE<=64 %i
+cutpoint t:$mem_v2
+setundef -anyseq
+connect -port {cell} AD {unknown}
+async2sync
+formalff -clk2ff -ff2anyinit
+opt_expr -keepdc
+opt_clean
+xprop -split-ports -assume-def-inputs -formal
+opt_clean
+read_verilog -sv -formal -I rtl/include check.sv
+prep -top mut_{unit}_check
+
+[files]
+rtl
+unit.sv
+check.sv
+"""
+
+
+def reset_register(row):
+    # The row must change a reset constant made of one repeated bit, and its register is the one
+    # the line assigns.
+    old, new = row["old"], row["new"]
+    diff = [i for i in range(min(len(old), len(new))) if old[i] != new[i]]
+    register = old.split("<=")[0].strip()
+    if len(old) != len(new) or len(diff) != 1 or old[diff[0]] not in "01" \
+            or not old[:diff[0]].endswith("1'b") or not re.fullmatch(r"[A-Za-z_]\w*", register):
+        raise RuntimeError(f"{row['id']}: an xprop proof needs a reset constant of one bit changed")
+    return register, old[diff[0]]
+
+
+def prove_unobservable(row, work):
+    # With the register's reset value unknown (x, which stands for the original value and the
+    # mutant's) and x tracked by xprop, the unit must drive no unknown output bit after reset. The
+    # flop found must be the register's, with the reset value the row changes.
+    unit = row["test"].split(":", 1)[1]
+    register, value = reset_register(row)
+    rtl = sorted(os.path.join("rtl", folder, name) for folder in ("common", unit)
+                 for name in os.listdir(os.path.join(work, "rtl", folder)) if name.endswith(".v"))
+    for name in ("unit", "check"):
+        shutil.copy(os.path.join("dv", "mutants", f"{unit}_{name}.sv"), os.path.join(work, f"{name}.sv"))
+    with open(os.path.join(work, "query.ys"), "w") as handle:
+        handle.write(XPROP_QUERY.format(unit=unit, rtl=" ".join(rtl), register=register))
+    query = subprocess.run(["yosys", "-q", "-l", "query.log", "query.ys"], cwd=work,
+                           capture_output=True, text=True)
+    target = os.path.join(work, "target.txt")
+    text = open(target).read() if query.returncode == 0 and os.path.exists(target) else ""
+    cells = re.findall(r"cell \$aldff (\S+)", text)
+    width = re.findall(r"parameter \\WIDTH (\d+)", text)
+    reset = re.findall(r"connect \\AD (\S+)", text)
+    if len(cells) != 1 or len(width) != 1 or reset != [f"{width[0]}'{value * int(width[0])}"]:
+        with open(os.path.join(work, "sby.log"), "w") as handle:
+            handle.write(f"no single flop of {register} with reset value {value}\n{text}")
+        return False
+    with open(os.path.join(work, "unknown.sby"), "w") as handle:
+        handle.write(XPROP_SBY.format(unit=unit, rtl=" ".join(rtl), cell=cells[0],
+                                      unknown=f"{width[0]}'b{'x' * int(width[0])}",
+                                      timeout=XPROP_TIMEOUT))
+    result = subprocess.run(["sby", "-f", "-d", "proof", "unknown.sby"], cwd=work,
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "sby.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = ""
+    if os.path.exists(os.path.join(work, "proof", "status")):
+        with open(os.path.join(work, "proof", "status")) as handle:
+            status = (handle.read().split() or [""])[0]
+    return result.returncode == 0 and status == "PASS"
+
+
+def check(row):
+    """Runs the row's check on a copy: killed, equivalent, survived, not-proved or build-error."""
+    test = row["test"]
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    if test.startswith(("eqy:", "xprop:")):
         archive = subprocess.run(["git", "archive", "HEAD", "rtl"], capture_output=True, check=True).stdout
         subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
-        apply(row, work)
-        return "equivalent" if prove_equal(row, work) else "not-proved"
-    if row["test"].startswith("waived:"):
-        return "waived"
-    if row["test"].startswith("known:"):
-        return "known-survivor"
+        if test.startswith("eqy:"):
+            apply(row, work)
+            proved = prove_equal(row, work)
+        else:
+            proved = prove_unobservable(row, work)
+        return "equivalent" if proved else "not-proved"
     work, built = prepare(row)
     if not built:
         verdict = "build-error"
-    elif not row["test"]:
+    elif not test.startswith("mutant-test "):
         verdict = "no-test"
     else:
-        verdict = "killed" if run_test(work, row["test"]) else "survived"
+        verdict = "killed" if run_test(work, test) else "survived"
     # Each mutant's objects take about a third of a gigabyte; only its logs are kept.
     shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
     return verdict
+
+
+def judge(row):
+    # A waived row names no check. A row listed as known names the check it is run with in front of
+    # its reason, and it passes only by surviving that check, so that the list shrinks.
+    if row["test"].startswith("waived:"):
+        return "waived"
+    if " known: " in row["test"]:
+        verdict = check(dict(row, test=row["test"].split(" known: ", 1)[0]))
+        return "known-survivor" if verdict in ("survived", "not-proved") else "known-" + verdict
+    return check(row)
 
 
 def build_tail(row):
@@ -239,18 +344,39 @@ def run(args):
     rows = [row for row in load() if not args.only or row["id"] in args.only.split(",")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(judge, rows))
-    killed = known = 0
+    passed = failed = waived = known = 0
     for row, verdict in zip(rows, verdicts):
-        killed += verdict in ("killed", "equivalent", "waived")
+        passed += verdict in ("killed", "equivalent")
+        waived += verdict == "waived"
         known += verdict == "known-survivor"
+        failed += verdict not in ("killed", "equivalent", "waived", "known-survivor")
         print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})")
         if verdict == "build-error":
             for text in build_tail(row):
                 print(f"    {text}")
-    # A listed survivor is reported but does not fail the run, like a listed failing test.
-    failed = len(rows) - killed - known
-    print(f"{killed} passed, {failed} failed, {known} skipped")
+    # The table may waive two rows at most, whoever runs it.
+    all_waived = sum(row["test"].startswith("waived:") for row in load())
+    if all_waived > MAX_WAIVED:
+        print(f"{all_waived} rows waived, {MAX_WAIVED} allowed")
+        failed += all_waived - MAX_WAIVED
+    print(f"{passed} passed, {failed} failed, {waived} waived, {known} known survivors")
     return 0 if failed == 0 else 1
+
+
+def check_lines(args):
+    # Every row's old text must stand at its line, so that a moved line is seen before a run.
+    moved = 0
+    for row in load():
+        with open(row["file"]) as handle:
+            lines = handle.readlines()
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            found = [str(number + 1) for number, text in enumerate(lines) if text.strip() == row["old"]]
+            print(f"{row['id']}: {row['file']}:{row['line']} does not hold its old text"
+                  f" (found at {', '.join(found) or 'no line'})")
+            moved += 1
+    print(f"{len(load()) - moved} rows at their lines, {moved} moved or gone")
+    return 0 if moved == 0 else 1
 
 
 def explore(args):
@@ -294,7 +420,9 @@ def main():
     p_draw.add_argument("--seed-file", default="dv/mutants/seed.txt")
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default="")
-    p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    p_run.add_argument("--jobs", type=int,
+                       default=int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2))))
+    sub.add_parser("check")
     p_explore = sub.add_parser("explore")
     p_explore.add_argument("--tests", default="dv/tests/tests.txt")
     p_explore.add_argument("--first", default="")
@@ -311,6 +439,8 @@ def main():
     if args.command == "explore":
         explore(args)
         return 0
+    if args.command == "check":
+        return check_lines(args)
     return run(args)
 
 
