@@ -218,6 +218,7 @@ tee -q -o target.txt dump @target
 XPROP_SBY = """[options]
 mode prove
 timeout {timeout}
+vcd off
 
 [engines]
 abc pdr
@@ -317,7 +318,11 @@ def check(row):
     else:
         verdict = "killed" if run_test(work, test) else "survived"
     # Each mutant's objects take about a third of a gigabyte; only its logs are kept.
-    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
+    objects = os.path.join(work, "build")
+    for name in os.listdir(objects) if os.path.isdir(objects) else []:
+        if name.startswith("mutant_") and name.endswith(".log"):
+            shutil.copy(os.path.join(objects, name), os.path.join(work, name))
+    shutil.rmtree(objects, ignore_errors=True)
     return verdict
 
 
