@@ -98,7 +98,16 @@ def draw(args):
                            capture_output=True, text=True, check=True).stdout.split()
     taken = {(row["file"], row["line"]) for row in rows}
     want = {"control": args.control, "data": args.count - args.control}
-    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    # Ids are unique across every table in the folder, so each mutant has its own work folder.
+    used = [row["id"] for row in rows]
+    for name in os.listdir(os.path.dirname(TABLE) or "."):
+        other = os.path.join(os.path.dirname(TABLE), name)
+        if name.endswith(".tsv") and os.path.abspath(other) != os.path.abspath(TABLE):
+            with open(other) as handle:
+                used += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
+    numbers = [int(name[len(args.prefix):]) for name in used
+               if name.startswith(args.prefix) and name[len(args.prefix):].isdigit()]
+    next_id = max(numbers or [0]) + 1
     for entry in drawn:
         if want["control"] == 0 and want["data"] == 0:
             break
@@ -113,7 +122,7 @@ def draw(args):
         operator, new = mutate(text, next_id)
         if operator is None:
             continue
-        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": number,
+        rows.append({"id": f"{args.prefix}{next_id:02d}", "unit": args.unit, "file": path, "line": number,
                      "kind": kind, "operator": operator, "old": text.strip(), "new": new.strip(),
                      "build": args.build, "test": args.test})
         want[kind] -= 1
@@ -264,7 +273,7 @@ def explore(args):
         for text in handle:
             words = text.split()
             if words and not words[0].startswith("#") and words[0] not in known:
-                tests.append(f"mutant-test T={words[0]} S={words[1]}")
+                tests.append(f"{args.target} T={words[0]} S={words[1]}")
     for row in rows:
         if row["test"] or (args.only and row["id"] not in args.only.split(",")):
             continue
@@ -292,6 +301,7 @@ def main():
     p_draw.add_argument("--build", default="sim")
     p_draw.add_argument("--test", default="")
     p_draw.add_argument("--seed-file", default="dv/mutants/seed.txt")
+    p_draw.add_argument("--prefix", default="M", help="letter that starts each new row's id")
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default="")
     p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -299,6 +309,7 @@ def main():
     p_explore.add_argument("--tests", default="dv/tests/tests.txt")
     p_explore.add_argument("--first", default="")
     p_explore.add_argument("--known", default="dv/tests/known_failing.txt")
+    p_explore.add_argument("--target", default="mutant-test", help="make target that runs one test")
     p_explore.add_argument("--only", default="")
     parser.add_argument("--table", default="")
     args = parser.parse_args()
