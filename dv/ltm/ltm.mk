@@ -29,6 +29,7 @@ ltm-unit:
 
 -include dv/ltm/regs.mk
 -include dv/ltm/sim.mk
+-include dv/ltm/mutants.mk
 -include $(wildcard dv/ltm/unit/*/unit.mk)
 -include dv/ltm/accuracy.mk
 -include formal/ltm/formal.mk
