@@ -45,6 +45,7 @@ class ant_ltm_runner;
       "ltm_reset_stall": begin test_ltm_reset_stall x = new(env); t = x; end
       default: begin
         t = ant_ltm_area_tests::make(name, env);
+        if (t == null) t = ant_ltm_mutant_tests::make(name, env);
         if (t == null) begin
           $display("TEST FAILED %s: no such test", name);
           return;
