@@ -79,8 +79,10 @@ def load():
 
 
 def save(rows):
+    # Columns after the fixed ones, such as a note, are kept.
+    extra = [name for name in (rows[0] if rows else {}) if name not in FIELDS]
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS + extra, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -269,11 +271,12 @@ def reset_register(row):
 def prove_unobservable(row, work):
     # With the register's reset value unknown (x, which stands for the original value and the
     # mutant's) and x tracked by xprop, the unit must drive no unknown output bit after reset. The
-    # flop found must be the register's, with the reset value the row changes.
+    # flop found must be the register's, with the reset value the row changes. The test names the
+    # harness, and the RTL is read from the folder of the row's file.
     unit = row["test"].split(":", 1)[1]
     register, value = reset_register(row)
-    rtl = sorted(os.path.join("rtl", folder, name) for folder in ("common", unit)
-                 for name in os.listdir(os.path.join(work, "rtl", folder)) if name.endswith(".v"))
+    rtl = sorted(os.path.join(folder, name) for folder in ("rtl/common", os.path.dirname(row["file"]))
+                 for name in os.listdir(os.path.join(work, folder)) if name.endswith(".v"))
     for name in ("unit", "check"):
         shutil.copy(os.path.join("dv", "mutants", f"{unit}_{name}.sv"), os.path.join(work, f"{name}.sv"))
     with open(os.path.join(work, "query.ys"), "w") as handle:
