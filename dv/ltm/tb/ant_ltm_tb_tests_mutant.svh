@@ -34,12 +34,43 @@ class test_ltm_mutant_reset_rows extends ant_ltm_test;
   endtask
 endclass
 
+// LOWER CLAMP OF THE LOG GAIN
+// Black quads share intensity vertex 0 with full-scale ones, because LFLOOR is above every L, so
+// those near the edge take a base level of many stops. With a zero curve and the full detail gain
+// their log gain falls below -32 stops and is clamped, which sends their pixels to 0.
+class test_ltm_mutant_clamp_low extends ant_ltm_test;
+  function new(ant_ltm_env e);
+    super.new(e);
+  endfunction
+
+  virtual task body();
+    int curve[LTM_CURVE_N];
+    foreach (curve[i]) curve[i] = 0;
+    env.write_curve(0, curve);
+    scene = new(LTM_SCENE_FLAT, 32'(env.seed));
+    scene.flat_level = '{0.0, 1048575.0};
+    setup.curve_bank = 0;
+    setup.s_sel = 0;
+    setup.bw_sel = 3;
+    setup.lfloor = 8191;
+    setup.k = 256;
+    env.configure(setup);
+    send_frames(3);
+    env.drain();
+    expect_grid_frames(2);
+  endtask
+endclass
+
 // DISPATCH
 class ant_ltm_mutant_tests;
   static function ant_ltm_test make(string name, ant_ltm_env env);
     case (name)
       "ltm_mutant_reset_rows": begin
         test_ltm_mutant_reset_rows t = new(env);
+        return t;
+      end
+      "ltm_mutant_clamp_low": begin
+        test_ltm_mutant_clamp_low t = new(env);
         return t;
       end
       default: return null;
