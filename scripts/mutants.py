@@ -325,7 +325,7 @@ def check(row):
     work, built = prepare(row)
     if not built:
         verdict = "build-error"
-    elif not test.startswith("mutant-test "):
+    elif not re.fullmatch(r"([a-z]+-)?mutant-test", (test.split() or [""])[0]):
         verdict = "no-test"
     else:
         verdict = "killed" if run_test(work, test) else "survived"
