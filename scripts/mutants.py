@@ -332,7 +332,7 @@ def check(row):
     # Each mutant's objects take about a third of a gigabyte; only its logs are kept.
     objects = os.path.join(work, "build")
     for name in os.listdir(objects) if os.path.isdir(objects) else []:
-        if name.startswith("mutant_") and name.endswith(".log"):
+        if re.fullmatch(r"([a-z]+_)?mutant_.*\.log", name):
             shutil.copy(os.path.join(objects, name), os.path.join(work, name))
     shutil.rmtree(objects, ignore_errors=True)
     return verdict
