@@ -82,6 +82,8 @@ Tests
      - Settings drawn per seed (size, S, Bw, CFA, Lfloor, k, rate, mode, back-pressure) right after reset from random initial state.
    * - ``ltm_cov_smooth_stall``
      - Temporal smoothing at the widest grid at S = 32 (2016 x 66) and at other sizes, with zero blanking, input gaps and output back-pressure, in groups of three frames of one geometry so that every frame after the first smooths.
+   * - ``ltm_mutant_clamp_low``
+     - Black quads beside full-scale ones with LFLOOR above every L, a zero curve and k = 256, so that the quads near the edge take a base level of many stops and their log gain reaches the lower clamp. Their output is 0.
    * - ``ltm_scene_file``
      - Runs a scene file of the accuracy scripts through the block (``+SCENE=``), bit for bit against the model. It runs from ``make ltm-accuracy``.
 
