@@ -38,7 +38,7 @@ geom_wide: cutpoint w:dut.u_align.line_ok w:dut.u_align.pool_rd_data w:dut.ing_f
 slots: cutpoint w:dut.u_port.u_timer.line_timer_q w:dut.u_port.u_timer.frame_timer_q w:dut.u_port.u_timer.period_last_q w:dut.u_port.u_timer.late_from_q w:dut.u_align.pool_rd_data
 data: cutpoint w:dut.u_align.pool_rd_data
 cover: cutpoint w:dut.u_align.pool_rd_data
-tout: cutpoint w:dut.u_align.line_ok w:dut.u_align.pool_rd_data w:dut.ing_fault w:dut.pool_valid w:dut.pool_exp w:dut.pool_line w:dut.pool_done w:dut.pool_hold w:dut.pool_count w:dut.pool_tags w:dut.u_port.u_timer.line_timer_q w:dut.u_port.u_timer.period_last_q w:dut.u_port.u_timer.late_from_q w:dut.u_port.u_timer.lto_last_q w:dut.u_port.u_timer.real_q w:dut.u_port.u_timer.period_ok_q
+tout: cutpoint w:dut.u_align.line_ok w:dut.u_align.pool_rd_data w:dut.ing_fault w:dut.pool_valid w:dut.pool_exp w:dut.pool_line w:dut.pool_done w:dut.pool_hold w:dut.pool_count w:dut.pool_tags w:dut.u_port.u_timer.line_timer_q w:dut.u_port.u_timer.period_last_q w:dut.u_port.u_timer.late_from_q w:dut.u_port.u_timer.lto_last_q w:dut.u_port.u_timer.real_q w:dut.u_port.u_timer.period_ok_q w:dut.u_port.owing
 memory_map -formal
 techmap
 opt -fast

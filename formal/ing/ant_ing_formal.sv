@@ -240,7 +240,8 @@ module ant_ing_formal (
   wire  resolve_bad = resolve_due && dut.u_align.line_ok != 3'b111;
 
   // A frame that owes nothing keeps owing nothing until it closes, so the timer cannot restart on
-  // it. The slot task proves this too, and the timeout task takes it as given.
+  // it. The slot task proves this of the unit; the timeout task cuts the owed-line flag free and
+  // takes it as given.
   logic owed_nothing_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
