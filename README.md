@@ -154,7 +154,7 @@ Every RTL module and the clean layout that contains it, at both corners with eve
 
 | Module | Clean layout that contains it |
 | --- | --- |
-| `ant_reset_sync` | none, in `ant_top` only (`reset_sync` in the list, not run) |
+| `ant_reset_sync` | `ant_reset_sync` |
 | `ant_ram_sp`, `ant_ram_sp_tile` | `ant_dpc_map`, `ant_dpc_lane` |
 | `ant_ram_1r1w`, `ant_ram_1r1w_tile` | `ant_ref_wr` |
 | `ant_fifo` | `ant_dpc_map` |
@@ -169,7 +169,7 @@ Every RTL module and the clean layout that contains it, at both corners with eve
 | `ant_mrg_expo` | `ant_mrg_expo` |
 | `ant_mrg_setup` | `ant_mrg_setup` |
 | `ant_mrg_recip` | `ant_mrg_expo`, `ant_mrg_setup`, `ant_tnr_lane` |
-| `ant_mrg_noise` | none, 6,919 cells (`mrg_noise` in the list, not run) |
+| `ant_mrg_noise` | `ant_mrg_noise` |
 | `ant_mrg_lane` | none, about 28,000 cells of its own (`make synth-tree-mrg`) besides three exposure paths of 18,397, past one run, and no parent run is set up for it |
 | `ant_mrg` | none, 332,333 cells, past one run, and no parent run is set up for it |
 | `ant_me_coarse_group` | `ant_me_coarse_group` |
@@ -220,6 +220,8 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | `ant_me_coarse_group` | one of the three candidate groups of `ant_me`'s coarse search, as a block (`make pnr-block-me_coarse_group`) | 13,328 | +749.3 ps | +45.7 ps | +1,117.9 ps | +49.9 ps | 0, 0 | 2,088 um^2, 42% | 68 min |
 | `ant_me_refine_group` | one of the two row groups of `ant_me`'s refine, as a block (`make pnr-block-me_refine_group`) | 21,414 | +752.4 ps | +50.1 ps | +1,204.7 ps | +48.9 ps | 0, 0 | 3,357 um^2, 42% | 73 min (1) |
 | `ant_dpc_mode` | the concealment mode decode of `ant_dpc`, input to output without flops | 16 | +870.4 ps | +419.6 ps | +964.1 ps | +381.1 ps | 0, 0 | 2 um^2, 67% | 3 min |
+| `ant_mrg_noise` | the noise-model table of `ant_mrg`, both banks in flops | 6,738 | +846.5 ps | +37.0 ps | +1,140.4 ps | +46.9 ps | 0, 0 | 1,197 um^2, 49% | 32 min |
+| `ant_reset_sync` | the reset synchronizer of `ant_top`, at 5% utilization for a core that holds its two flops (`syn/blocks/reset_sync.mk`) | 5 | +1,210.8 ps | +73.2 ps | +1,307.5 ps | +33.9 ps | 0, 0 | 2 um^2, 13% | 3 min |
 
 (1) The sum of the flow's steps. The runs of `ant_ref_wr`, `ant_mrg_setup`, `ant_dpc_lane` and `ant_me_refine_group` were stopped during detailed routing, the first to free memory and the others by the kernel when the host ran out of it (`ant_me_refine_group` twice), and the flow was then started again on the same copy of the tree, so that it took up from its global routing result. Detailed routing then took 164, 131, 98 and 41 minutes on a host shared with other layouts and builds. The first run of `ant_mrg_setup`, at the default utilization of 40%, stopped in I/O placement because its 3,602 pins need a die perimeter of 345.8 um and 40% gives 344.4 um.
 
@@ -230,6 +232,7 @@ Runs that did not give a layout:
 - `ant_ing` with `ANT_REDUCED` (42,914 cells and 180 macros, `make pnr-ing`) stopped in detailed placement after 90 minutes, with 14 of 54,959 instances that could not be legalized, most of them buffers added by timing repair. The die came from the default utilization of 40% and a macro halo of 2 um. A second attempt, with detailed placement allowed to move a cell up to 2,000 sites and 400 rows (`syn/blocks/ing.mk`), was started and then stopped in synthesis to leave the host to the other runs, so it has given no result. The third, at 30% utilization and with the same legalization search, on the RTL of commit f3e4299, stopped in power grid generation after 121 minutes, 113 of them in macro placement. The macro placer left three gaps of 1.1 um between macro rows, in which the grid could not place its M2 rails (PDN-0179, unable to repair all channels). That is the second real attempt, so `ant_ing_align` and `ant_ing_pool` are listed as misses, and the best figure for the unit is the clean layout of its sensor port.
 - `ant_dpc_lane`, first run (14,177 cells and 36 macros, on the RTL before each lane got its own registers) stopped in clock tree synthesis at the hold repair's buffer limit, with 1,644 endpoints failing hold by up to 349.8 ps before repair. Its write data and read address went from input ports straight to macro pins, and the SDC takes the minimum input delay of 174 ps against a clock edge at time 0 while the clock reaches the macros later, through the tree. Each lane now drives its RAM pins from its own flops, and the second run (in the table) passed clock tree synthesis with 3,109 hold buffers.
 - `ant_dpc_pix` as a parent with the twelve `ant_dpc_rank` blocks (`make pnr-dpc_pix`, 14,834 cells and the 12 blocks after synthesis) has not finished in three runs, none of which failed on its own. The first was stopped at 70% of the first detailed routing pass when the host ran short of memory. The second, with the block's timing models rebuilt one corner per session, passed clock tree synthesis (2,760 hold buffers) and global routing and was stopped in its second detailed routing pass (3,023 violations after the first) to free the host for the CI check. The third took up the second's global routing result and was killed by the kernel's out-of-memory handler in a later pass of detailed routing, at 80% of the pass with 48 violations left, when a CI check and three other layouts shared the host (peak 11.2 GB). There are no final figures.
+- `ant_reset_sync` at the default utilization of 40% stopped in detailed placement, because its core of 5 rows of 28 sites could not hold the two flops beside the tap cells. The run in the table has a larger core.
 - `ant_ref_band_group` (`make pnr-block-ref_band_group`) stopped in clock tree synthesis at the hold repair's buffer limit, on a placement whose global route has no overflow (see Known issues). That was before the port latency above. With it the block has not run again, and so far only its insertion delay has been measured.
 - `ant_ref_rf_group` (one of the six refine-select groups of `ant_ref`, 24,829 cells, `make pnr-block-ref_rf_group`) was in its first detailed routing pass when the host was shut down. With the port latency above it has run to clock tree synthesis for its insertion delay only, and the layout has not run again.
 
@@ -253,7 +256,7 @@ The whole-design netlist has not been simulated: the Verilator build is estimate
 
 This tree is not yet release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang, but `make pnr` does not pass, so the layout sign-off that a release needs is missing. The first four items say where layout and gate level fall short. The list names every missed target, failing check and missing piece.
 
-- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_reset_sync`, `ant_mrg_noise`, `ant_me_pick9`, `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, `ant_tnr_out` and `ant_ref_fill` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
+- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_pick9`, `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, `ant_tnr_out` and `ant_ref_fill` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
 - Band and refine groups of `ant_ref`: `ant_ref_band_group` (one fifth of the band, 120 macros, routing held to M5 for the parent's straps) has no finished layout. With the macro placer's arrangement the global route did not converge. Its macros are now placed by `syn/blocks/band_macro_place.tcl` in twelve units of the ten tiles that one read select ORs, pin edges facing a 22 um channel, with each unit's output pins beside it (`syn/blocks/band_pins.tcl`), and on that placement (350 x 277 um die at 47%) the global route has no overflow on any layer. The run of that set-up stopped in clock tree synthesis at the hold repair's buffer limit, after 6,086 buffers with 1,432 endpoints still failing hold by up to 220 ps, because its minimum input delays were taken against an ideal edge while its tree reaches 478.7 ps at the registers and 810.0 ps at the macros. The block's ports are now timed against that latency, but the block has not run again. `ant_ref_rf_group` has its latency too and has not run again either.
 - Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc`, `ant_tnr` and `ant_me` pass top-level tests and the reset check. Those of `ant_ref` (212,227 cells) and `ant_mrg` (332,333 cells) have not been simulated, for lack of time on the shared host, not of memory. The whole-design netlist has not been simulated, because its Verilator build is estimated at about 25 GB and every machine here has 24 GB.
 - Block-level hold at input ports: slices that no parent places, such as `ant_dpc_lane`, still take their minimum input delay against the ideal clock edge, which cost `ant_dpc_lane` 3,109 hold buffers in clock tree synthesis but no failure.
