@@ -174,7 +174,7 @@ The table gives, for every RTL module, a clean layout that contains it, with eve
 | `ant_mrg` | none, 332,333 cells, past one run, and no parent run is set up for it |
 | `ant_me_coarse_group` | `ant_me_coarse_group` |
 | `ant_me_refine_group` | `ant_me_refine_group` |
-| `ant_me_pick`, `ant_me_pick9` | none (`me_pick9` in the list, not run) |
+| `ant_me_pick`, `ant_me_pick9` | `ant_me_pick9` |
 | `ant_me_bin` | none (`me_bin` in the list, not run) |
 | `ant_me_coarse`, `ant_me_refine`, `ant_me_search`, `ant_me` | none, the parent run with the two search groups as blocks is about 100,000 cells outside them, past one run (`me`, not run) |
 | `ant_tnr_lane`, `ant_tnr_spatial`, `ant_tnr_norm`, `ant_tnr_mul`, `ant_tnr_delay` | `ant_tnr_lane` |
@@ -222,6 +222,7 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | `ant_dpc_mode` | the concealment mode decode of `ant_dpc`, input to output without flops | 16 | +870.4 ps | +419.6 ps | +964.1 ps | +381.1 ps | 0, 0 | 2 um^2, 67% | 3 min |
 | `ant_mrg_noise` | the noise-model table of `ant_mrg`, both banks in flops | 6,738 | +846.5 ps | +37.0 ps | +1,140.4 ps | +46.9 ps | 0, 0 | 1,197 um^2, 49% | 32 min |
 | `ant_reset_sync` | the reset synchronizer of `ant_top`, at 5% utilization for a core that holds its two flops (`syn/blocks/reset_sync.mk`) | 5 | +1,210.8 ps | +73.2 ps | +1,307.5 ps | +33.9 ps | 0, 0 | 2 um^2, 13% | 3 min |
+| `ant_me_pick9` | the best-of-nine pick of `ant_me`, at the coarse search's SAD width of 20 bits (the refine's copy has 23) | 2,088 | +807.8 ps | +30.0 ps | +1,138.9 ps | +33.7 ps | 0, 0 | 361 um^2, 45% | 13 min |
 
 (1) The sum of the flow's steps. The runs of `ant_ref_wr`, `ant_mrg_setup`, `ant_dpc_lane` and `ant_me_refine_group` were stopped during detailed routing, the first to free memory and the others by the kernel when the host ran out of it (`ant_me_refine_group` twice), and the flow was then started again on the same copy of the tree, so that it took up from its global routing result. Detailed routing then took 164, 131, 98 and 41 minutes on a host shared with other layouts and builds. The first run of `ant_mrg_setup`, at the default utilization of 40%, stopped in I/O placement because its 3,602 pins need a die perimeter of 345.8 um and 40% gives 344.4 um.
 
@@ -256,7 +257,7 @@ The whole-design netlist has not been simulated: the Verilator build is estimate
 
 This tree is not yet release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang, but `make pnr` does not pass, so the layout sign-off that a release needs is missing. The first four items say where layout and gate level fall short. The list names every missed target, failing check and missing piece.
 
-- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_pick9`, `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, `ant_tnr_out` and `ant_ref_fill` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
+- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, `ant_tnr_out` and `ant_ref_fill` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
 - Band and refine groups of `ant_ref`: `ant_ref_band_group` (one fifth of the band, 120 macros, routing held to M5 for the parent's straps) has no finished layout. With the macro placer's arrangement the global route did not converge. Its macros are now placed by `syn/blocks/band_macro_place.tcl` in twelve units of the ten tiles that one read select ORs, pin edges facing a 22 um channel, with each unit's output pins beside it (`syn/blocks/band_pins.tcl`), and on that placement (350 x 277 um die at 47%) the global route has no overflow on any layer. The run of that set-up stopped in clock tree synthesis at the hold repair's buffer limit, after 6,086 buffers with 1,432 endpoints still failing hold by up to 220 ps, because its minimum input delays were taken against an ideal edge while its tree reached about 504 ps at the registers and 771 ps at the macros. Run again to clock tree synthesis, the tree reaches 478.7 and 810.0 ps, and the block's ports are now timed against 810 ps, but the block has not run again. `ant_ref_rf_group` has its latency too and has not run again either.
 - Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc`, `ant_tnr` and `ant_me` pass top-level tests and the reset check. Those of `ant_ref` (212,227 cells) and `ant_mrg` (332,333 cells) have not been simulated, for lack of time on the shared host, not of memory. The whole-design netlist has not been simulated, because its Verilator build is estimated at about 25 GB and every machine here has 24 GB.
 - Block-level hold at input ports: slices that no parent places, such as `ant_dpc_lane`, still take their minimum input delay against the ideal clock edge, which cost `ant_dpc_lane` 3,109 hold buffers in clock tree synthesis but no failure.
