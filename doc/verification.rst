@@ -636,12 +636,13 @@ All 77 cover points were hit, ``c_slverr_mid_tile_row_motion`` through ``fault_s
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. Each draw was committed before any run of its rows, and later draws only add rows. Each row names the test that kills it, found by running the suite against the mutant. ``make mutants`` applies each row to a copy of the committed tree and runs that test. A build error or a wall-clock time-out never counts as a kill.
+``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. Each draw was committed before any run of its rows, and later draws only add rows. Each row names the check that kills it: a test, found by running the suite against the mutant, or a proof. ``make mutants`` applies each row to a copy of the committed tree and runs its check, every row of the table, and ends with ``N passed, M failed, W waived, K known survivors``. A build error, a wall-clock time-out or a proof that does not finish never counts as a kill. The target fails on a failed row and on more than two waived rows. A row listed as a known survivor names its check in front of its reason and is run like any other. It counts as a known survivor while it survives, and as failed once its check kills it, so that the list shrinks. No row is listed so now. ``scripts/mutants.py check`` reports every row whose old text is not at its line.
 
-The table holds 34 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), M13 left with the linear kernel of ``ant_tnr``, and M23, M24, M26 and M27 left when the ingress line classification moved into new files. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. ``ing_balance_saturate`` now drives the balance to its +63 saturation, and a copy with M27's change made in the new balance module fails it. It also kills M39.
+The table holds 37 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), and M13 left when the zero extension it widened went from ``ant_tnr_lane`` in the split of the denoiser. Both lines are gone from the design. M23, M24, M26 and M27 left when the ingress line classification moved into new files. Three of those lines had moved rather than gone, so their rows are back with their original faults on the lines that now do the same job: M24 on the timeout of ``ant_ing_timer`` (its ``!tim_beat``), M26 on the virtual start of the same module (the ``&&`` before the line timer's compare) and M27 on the +63 saturation of the balance in ``ant_ing_balance``. M27 had been a known survivor and is now killed by ``ing_balance_saturate``, which also kills M39. M23 dropped the negation of the boundary in front of the balance update, and the update is now a select on ``advance`` without a negation, so its fault has no place on any line. M23, M24 and M26 were killed by tests before they left. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. No fault was rewritten and no row redrawn.
 
-``make mutants`` in the ``.ci/run`` of the Results section reported 32 passed, 0 failed and 2 skipped (the known survivors). The rows follow lines that moved in this round by their text, and their line numbers were brought up to date. Five rows are not killed by a test:
+``make mutants`` on this tree, two rows at a time, ended with ``35 passed, 0 failed, 2 waived, 0 known survivors``: 32 rows killed by their test, M03 proved by eqy and M01 and M38 proved by SymbiYosys. Against the model, M24 failed its test at the FRAME_TIMEOUT counter and M26 and M27 at the output pixels. Five rows are not killed by a test:
 
 - M03 widens a zero extension whose extra bits the assignment drops, and eqy proves it equivalent to the original unit.
-- M01 and M17 change reset values that the logic overwrites before it reads them, and are waived with that reason.
-- M33 (the reset value of a binning stage's valid in ``ant_me_bin``) and M38 (the reset value of the ingress frame parity) are listed as known survivors. Each changes a value that is overwritten before any output can show it, M33 because every frame after a reset restarts without a search and later frames rebin every row they read, M38 because the parity is loaded at every frame open and read only with valid data. eqy on the module alone sees the difference, and no top-level test can, ``me_reset_search`` and ``reset_mid_search`` included (the latter passes with M33 applied on seeds 1 to 18).
+- M01 (the reset value of the defect map's walk position in ``ant_dpc_map``) and M38 (the reset value of the ingress frame parity) change a reset value that no output shows, and SymbiYosys proves it. The proof reads the unit, makes every undefined constant a free value and the register's reset value x, which stands for the original value and the mutant's, and ``xprop`` tracks x through the logic. ``abc pdr`` then proves that no output bit is x in any cycle after reset, for any input, further resets included, and any contents of the flops without reset, so the original and the mutant drive the same outputs. ``ant_ing`` is read at the four-slot size of its formal proofs, and its output data and sideband are checked on valid beats only, because a beat means nothing without valid and ``ant_dpc`` takes it only with a transfer. The defect map's RAMs are replaced by free read data, which stands for any contents, and the check asserts that nothing unknown reaches their ports. Each harness (``dv/mutants/<unit>_unit.sv``, ``<unit>_check.sv``) adds a lemma for the register, which the proof checks too. The proof fails, as it should, with x on the reset value of the next frame parity of the port, which ``ing_fs_parity`` shows, and on that of the map's busy flag (the register of M04).
+- M17 changes a reset value that the first R beat after reset overwrites with equal values, and is waived with that reason.
+- M33 sets the stage-1 valid of the binning in ``ant_me_bin`` at reset, which lets one stale word into each of the two binnings of ``ant_me_search``. It is waived. The stale word can only add a tile row or a reference row before the first frame after the reset, and that frame never searches. The binning shows the word at its own output, so a proof would have to take the whole of ``ant_me``. No test sees it, ``me_reset_search`` and ``reset_mid_search`` included (the latter passes with M33 applied on seeds 1 to 18), and ``reset_tile_row_end``, which resets the block while the stage holds the last word of a tile row (line 15 on seed 2, line 31 on seed 1), passes with M33 applied on both seeds. Before this round M01 was waived in its place, and M33 was a known survivor that the runner skipped.

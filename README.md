@@ -38,7 +38,7 @@ This is release 1.0. Its measured figures are under Measured results, each with 
 | `dv/macros` | simulation models of the ASAP7 memory macros that the RAM wrappers map to |
 | `dv/gls` | gate-level run of a synthesized unit and the reset check of a netlist |
 | `dv/accuracy` | NumPy and SciPy scripts for merge accuracy, scenes and PSNR |
-| `dv/mutants` | mutant table |
+| `dv/mutants` | mutant table and the harnesses of its reset-value proofs |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | elaboration check, synthesis, timing and layout set-up |
 | `sw/ant_regs.h` | register header for software |
@@ -87,7 +87,7 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Line and branch coverage | 99.2% of lines and 98.9% of branches over 95 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
 | Cover points | 77 of 77 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
 | Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,234 s), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
-| Mutants | 34 rows: 29 killed by their test, M03 proved equivalent with eqy, M01 and M17 waived with a reason, M33 and M38 listed as known survivors (reset values that no output shows) | all killed, at most two waived | `make mutants` |
+| Mutants | 37 rows: 32 killed by their test, M03 proved equivalent with eqy, M01 and M38 proved by x-propagation in SymbiYosys to change a reset value that no output shows, M17 and M33 waived with a reason, no known survivor | all killed, at most two waived | `make mutants` |
 
 ### Synthesis and timing
 
@@ -201,7 +201,6 @@ This is release 1.0. Every feature listed above is built and tested, and nothing
 - Block-level hold at input ports: the SDC takes its minimum input delay against an ideal clock edge, so a block whose input ports drive macro pins or flops far down its clock tree needs hold buffers for a latency it does not have in the design. The first run of `ant_dpc_lane` ran out of them in clock tree synthesis, its second needed 3,109, `ant_dpc_pix` as a parent needed 2,760, and `ant_ref_band_group` ran out of them. No constraint was changed.
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, except in the frame a give-up cuts.
-- Mutants M33 (reset value of a binning stage's valid in `ant_me_bin`) and M38 (reset value of the ingress frame parity) survive every test and are listed as known survivors. Both change a reset value that no output can show, but eqy on their modules cannot prove that. Two further rows (M01, M17) are waived with a reason, M03 is proved equivalent.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
