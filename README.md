@@ -1,5 +1,7 @@
 # Anteater-ISP
 
+This repository holds two blocks in one house style: Anteater-ISP, an HDR merge and temporal denoiser, and a local tone mapper that takes Anteater-ISP's 20-bit output, or any 20-bit linear Bayer raw, down to 12 bits. Each builds and tests without the other. The tone mapper has its own section below, and the known issues of both are in one list at the end.
+
 Anteater-ISP merges three staggered exposures of a 12-bit Bayer sensor into 20-bit linear raw and removes temporal noise with a recursive filter whose reference frame is kept in DRAM. It takes up to 3840 x 2160 at 60 fps, four pixels per clock, on one 575 MHz clock. Every input line is treated as suspect and every reference frame as disposable: the output always has its declared geometry, and the reference is restarted whenever it cannot be vouched for.
 
 This tree is not yet release 1.0, because `make pnr`, which a release must pass, does not pass. Its measured figures are under Measured results, each with the make target that measured it, and what it misses, the layouts that are still missing among them, is under Known issues.
@@ -18,7 +20,7 @@ This tree is not yet release 1.0, because `make pnr`, which a release must pass,
 ## Features
 
 - AXI4-Stream input of four 12-bit pixels with no TREADY. TUSER carries frame start, exposure index and a per-line error flag.
-- Ingress repair: lines are numbered per exposure against the stagger actually seen, lost lines are found by time, short lines are padded and untrusted, long lines truncated, extra and stray lines dropped at the port, frames closed on timeout. A frame that starts while the previous one still owes lines is dropped whole.
+- Ingress repair: lines are numbered per exposure against the stagger actually seen, lost lines are found by time, short lines are padded and untrusted, long lines truncated, extra and stray lines dropped at the port, frames closed on timeout while they still owe the sensor a line, so a held output never times out a complete frame. A frame that starts while the previous one still owes lines is dropped whole.
 - Concealment of untrusted and missing lines from the same-color lines two above and below, static defect map of up to 4,096 entries and dynamic detection that catches same-color pairs, also on the frame's edge lines and columns and in its corners.
 - HDR merge with weights from a shot-plus-read noise model per exposure and gain, a saturation-aware roll-off, a clip floor, a ghost test that falls back to one exposure, reciprocals by table plus one Newton step, and 0 to 2 output fraction bits.
 - Tile motion search over +/-16 pixels: coarse search on 4x-binned green luma, refine at full resolution through the reference band, even vectors, and a zero-vector margin that grows with the SAD so noise does not move a static scene.
@@ -30,7 +32,7 @@ This tree is not yet release 1.0, because `make pnr`, which a release must pass,
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | Verilog-2005 RTL, one folder per unit, include files in `rtl/include`, file list `rtl/ant.f` |
+| `rtl/` | Verilog-2005 RTL, one folder per unit, include files in `rtl/include`, file list `rtl/ant.f`; the tone mapper in `rtl/ltm` with the file list `rtl/ltm.f` |
 | `dv/tb`, `dv/tests` | class-based top-level testbench, the main test list and one list per test area |
 | `dv/model` | transaction-level model in SystemVerilog classes |
 | `dv/checkers` | bound SystemVerilog checkers of every unit, the invariants and the cover points |
@@ -38,11 +40,12 @@ This tree is not yet release 1.0, because `make pnr`, which a release must pass,
 | `dv/macros` | simulation models of the ASAP7 memory macros that the RAM wrappers map to |
 | `dv/gls` | gate-level run of a synthesized unit and the reset check of a netlist |
 | `dv/accuracy` | NumPy and SciPy scripts for merge accuracy, scenes and PSNR |
-| `dv/mutants` | mutant table and the harnesses of its reset-value proofs |
+| `dv/mutants` | mutant tables of both blocks and the harnesses of their reset-value proofs |
+| `dv/ltm` | the tone mapper's model, testbench, checkers, tests, unit testbenches and accuracy scripts |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | elaboration check, synthesis, timing and layout set-up |
-| `sw/ant_regs.h` | register header for software |
-| `doc/` | interface specification, architecture, design review, verification plan |
+| `sw/ant_regs.h`, `sw/ant_ltm_regs.h` | register headers for software |
+| `doc/` | interface specification, architecture, design review and verification plan of each block (the tone mapper's files start with `ltm_`) |
 
 ## Building and testing
 
@@ -65,7 +68,7 @@ The test command is `make ci` (CI runs it through `.ci/run`, which also installs
 
 `make sim`, `make sim-cov`, `make sim-macros` and `make sim-reduced` build the top-level testbench plain, with coverage counters, with the macro models and at reduced size. `make test TEST_COVERAGE=0` runs the list on the plain build.
 
-`scripts/ci.sh` runs these targets and the four builds side by side within the core count (`CI_CORES` sets another). The proofs and the coverage build start first, with the longest proof ahead of the others, the test list follows on the free cores, and every other step waits only for the build it uses. Each step prints one line with its result, its time, when it started, its cores and its processor time, and the last line gives the passed and failed checks.
+`scripts/ci.sh` runs these targets, the tone mapper's (see Local tone mapper) and the four builds side by side within the core count (`CI_CORES` sets another). The proofs and the coverage build start first, with the longest proof ahead of the others, the test list follows on the free cores, and every other step waits only for the build it uses. Each step prints one line with its result, its time, when it started, its cores and its processor time, and the last line gives the passed and failed checks.
 
 Outside CI: `make full-frame` (three 3840 x 2160 frames), `make synth` (whole design), `make synth-unit-<unit>`, `make mem-table`, `make pnr` and `make gls`.
 
@@ -73,11 +76,11 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 
 ## Measured results
 
-Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME, of the commit that has every RTL, test and model change of this README, on 8 cores shared with layout runs, two unit syntheses and their gate-level runs, unless another target is named. Later commits change documentation, layout settings and gate-level scripts, and the testbench now reads four ports of `ant_me` through a bound interface, after which the four tests that use them (`motion_global`, `motion_object`, `reset_mid_search` and `me_reset_search`, seed 1) were run again and pass.
+Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME of the commit that has every RTL, test and model change of this README, on 8 cores shared with other builds and test runs, unless another target is named. Later commits change documentation only. Layout and gate-level figures come from the runs named with them.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 95 of 95 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
+| Top-level tests | 99 of 99 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
 | Tests through the macro models | 4 of 4 runs pass | all pass | `make test-macros` |
 | Tests of the reduced-size ingress build | 18 of 18 runs pass, 14 top-level tests and the `ant_ing` unit testbench on 4 seeds | all pass | `make test-reduced` |
 | Unit testbenches | 9 of 9 runs pass | all pass | `make unit` |
@@ -88,10 +91,11 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
 | PSNR gain after 8 static frames, reset values | +4.94 dB textured, +5.68 dB smooth | at least 4 dB | `make psnr` |
 | PSNR change in the moving region, reset values | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
-| Line and branch coverage | 99.2% of lines and 98.9% of branches over 95 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
+| Line and branch coverage | 99.2% of lines and 98.9% of branches over 99 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
 | Cover points | 77 of 77 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
-| Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,234 s), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
+| Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,445 s), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
 | Mutants | 37 rows: 32 killed by their test, M03 proved equivalent with eqy, M01 and M38 proved by x-propagation in SymbiYosys to change a reset value that no output shows, M17 and M33 waived with a reason, no known survivor | all killed, at most two waived | `make mutants` |
+| CI time | 2,311 s (38.5 minutes) for both blocks on 8 cores shared with other builds, the longest step the proofs (1,445 s, set by `ref_valid` alone), then the mutants (1,168 s) | about 30 minutes | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -257,6 +261,86 @@ The testbench counts the refine requests and the vectors of the motion search th
 
 The whole-design netlist has not been simulated: the Verilator build is estimated at about 25 GB from the unit runs, past this host, and the Icarus reset check at 12 to 14 GB, which was not free while layouts ran. The check fails when it should: with the reset removed from 36 interrupt flops of a copy of the `ant_csr` netlist it reports 13 cycles with an unknown control output.
 
+## Local tone mapper
+
+The repository's second block, `ant_ltm_top`, compresses 20-bit linear Bayer raw, such as Anteater-ISP's output, to 12-bit raw with a local tone curve taken from a bilateral grid of the scene's log luminance. A frame's grid is built while the frame streams through and is applied to the next frame, so the block needs no frame buffer and no DRAM. It runs at four pixels per clock on one 575 MHz clock, builds and tests without Anteater-ISP, and shares only the RAM and reset wrappers of `rtl/common` with it. Its specification is `doc/ltm_interface.rst`, its architecture `doc/ltm_architecture.rst`, its design review `doc/ltm_design_review.rst` and its verification plan `doc/ltm_verification.rst`.
+
+```
+ s_axis 80b --> ant_ltm_in --> ant_ltm_guide --+--> ant_ltm_splat --> ant_ltm_grid --+ frame n builds
+ (tready)       repair, line    quad luma,     |                      blur, divide,  |
+                pair buffer     log2           |                      temporal,      | frame n-1 applies
+                                               |                      two grids      |
+                                               +--> ant_ltm_slice <-----------------+
+                                                         | trilinear base B
+                                                         v
+                                                    ant_ltm_map --> m_axis 48b
+                                                    curve, detail, 2^x, FIFO
+ APB --> ant_ltm_csr: working set, commit, shadow banks, curve banks, counters, interrupt
+```
+
+### Features
+
+- AXI4-Stream input of four 20-bit pixels with TREADY, TUSER frame start and seven bits carried per line, TLAST. Output of four 12-bit pixels with the carried bits, a repaired-line bit and TLAST. Output back-pressure reaches the input through a credit rule on the output FIFO, so nothing inside the block is dropped or duplicated.
+- Input repair against the frame's own W and H: short lines padded with zero pixels, long lines truncated, a frame cut by an early frame start completed with zero lines, beats after the last line and outside a frame dropped and counted, and a frame timeout that counts only ready cycles with no beat offered and stops after line H-1.
+- Bayer quads from a two-line pair buffer in single-port RAM, luma with programmable coefficients and CFA phase, log2 by a leading-one detector and an interpolated table, the same log2 for each pixel.
+- Bilateral grid of up to 64 x 40 spatial and 16 intensity vertices at S = 32, 64 or 128: nearest-vertex splat with a first flush that writes, [1 2 1] blur along intensity, x and y, an exactly rounded quotient by a reciprocal table and one Newton step, empty vertices at their own intensity, temporal smoothing, two grids banked by row parity.
+- A grid is applied only to the next frame with the same W, H, S, Lfloor and Bw, never after a frame with an input fault. Global mode and frames without a valid grid take the curve alone.
+- Trilinear slice, a curve table of two banks with one entry per quarter stop, a detail gain from 0 to 4, and out = 2^(out_log - L + log2 p) per pixel, so a flat quad in global mode gives exactly 2^curve(L).
+- APB registers with PSLVERR, a commit that refuses an illegal frame or a grid above 64 x 40, shadow banks by frame parity that each unit takes with its own frame's beats, saturating counters, grid-valid status, W1C interrupt status with an enable mask and a level interrupt.
+
+### Building and testing
+
+Its targets sit beside Anteater-ISP's, and `make ci` runs every one of them except `ltm-test`, whose list runs instead in the instrumented build of `ltm-coverage`.
+
+| Target | What it does |
+| --- | --- |
+| `make ltm-lint` | Verilator `-Wall` and slang on `ant_ltm_top` |
+| `make ltm-elab` | Yosys reads the block and fails on a latch, loop, undriven or multiply driven net |
+| `make ltm-regs` | checks `sw/ant_ltm_regs.h` against the register include |
+| `make ltm-unit` | unit testbenches of `ant_ltm_in` and `ant_ltm_grid` |
+| `make ltm-test` | every top-level test on its fixed seeds, with every checker bound |
+| `make ltm-coverage` | the same runs in an instrumented build, line and branch coverage per unit and the cover points |
+| `make ltm-accuracy` | the model against a float64 implementation on generated scenes, the global ramp, the halo bound, and the scenes through the RTL |
+| `make ltm-formal` | SymbiYosys proofs of the input unit and the output FIFO's credit bound |
+| `make ltm-mutants` | every row of the tone mapper's mutant table against its catching test or proof |
+
+Outside CI: `make ltm-full-frame` (two 3840 x 2160 frames) and `make ltm-synth`.
+
+### Measured results
+
+Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another target is named.
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| Top-level tests | 69 of 69 runs pass, every output beat, TUSER and TLAST against the model and the registers, counters and interrupt at the end, with every checker bound | all pass | `make ltm-coverage` (the list of `make ltm-test`) |
+| Throughput at W = 3840 | 184,320 beats in 184,320 offered cycles, back-to-back lines, output always ready, `s_axis_tready` low in none of them | one beat per clock | `make ltm-test` (`ltm_throughput_4k`) |
+| Output back-pressure | no beat lost or duplicated: the scoreboard checks every beat under random and long output stalls | none | `make ltm-test` (`ltm_backpressure` and every test with a random sink) |
+| Full size | two 3840 x 2160 frames, 4,147,200 beats against the model, the second sliced from the first frame's grid (2,027,372 of 2,073,600 quads with B different from L) | all match | `make ltm-full-frame` |
+| Bit accuracy of the scenes | 12 of 12 generated scene runs through the RTL equal the model | equal | `make ltm-accuracy` |
+| L against float64 | worst 0.5437/256 stop over 1,494,016 quads | 1/256 stop | `make ltm-accuracy` |
+| Output against float64 | 5,976,064 pixels within, worst at the allowance (11 against 10.00) | 2% or one code | `make ltm-accuracy` |
+| Global ramp of flat quads | 245,756 steps, 4,864 rises, no fall | non-decreasing | `make ltm-accuracy` |
+| Halo, two flat regions 8 stops apart | worst deviation 0.0% beyond S from the edge over 1,064,960 pixels | 5% | `make ltm-accuracy` |
+| Recovery | every fault of the error table alone and at random, each frame of its declared geometry, matching the model, the faulted frame's grid never applied (GRID_DROP and STATUS against the model) | all | `make ltm-test` (`ltm_fault_*`, `ltm_area_fault_*`, `ltm_random_faults`) |
+| Unit testbenches | 17 of 17 runs pass (`ant_ltm_in` 11, `ant_ltm_grid` 6) | all pass | `make ltm-unit` |
+| Line and branch coverage | every unit at 98.1% or more of lines and 100% of branches, 99.6% and 100% in all; two elaboration-time exclusions with a reason | 90% per unit | `make ltm-coverage` |
+| Cover points | 39 of 40 hit, with points for every design review row and every fault among them; `c_smooth_stall` is waived because it cannot be reached | all hit or listed | `make ltm-coverage` |
+| Formal proofs | 6 of 6 tasks pass at small sizes: the input unit's geometry by 3-induction, its timeout bound by abc pdr, its progress step by 6-induction, the output FIFO's credit bound by 4-induction, two cover tasks | all pass | `make ltm-formal` |
+| Mutants | 30 rows: 23 killed by their test, L01, L02, L13, L23 and L24 proved by x-propagation to change a reset value that no output shows, L16 and L18 waived with a reason | all killed, at most two waived | `make ltm-mutants` |
+
+`make ltm-synth` (ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement) of the final tone mapper RTL gives 334,915 cells, 188 macros and 115,883 um^2, with no failing endpoint. The first run had 6,693, from RAM address and select nets that fanned out to 800 small macros of the grid banks (-7,563.6 ps) and 116 of the splat slots (-728.8 ps). The banks and slots are now built from wider parts that map to fewer, larger macros, and each grid bank registers its own access.
+
+| Unit | Cells | Macros | Worst setup slack | Path |
+| --- | ---: | ---: | ---: | --- |
+| `ant_ltm_in` | 8,393 | 20 | +957.8 ps | `s_axis_tvalid` to the frame timeout count |
+| `ant_ltm_guide` | 17,043 | 0 | +711.1 ps | luma product halves |
+| `ant_ltm_splat` | 38,107 | 24 | +581.1 ps | slot RAM read data into the flush adder |
+| `ant_ltm_grid` | 189,536 | 140 | +12.9 ps | normalized count into the reciprocal seed of a divide lane, depth 34 |
+| `ant_ltm_slice` | 31,495 | 0 | +329.0 ps | x weight into the interpolation product |
+| `ant_ltm_map` | 36,002 | 4 | +562.3 ps | detail gain product |
+| `ant_ltm_csr` | 14,334 | 0 | +858.5 ps | `paddr` into the curve table |
+| top | | | +509.7 ps | `paddr` to `prdata` |
+
 ## Known issues
 
 This tree is not yet release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang, but `make pnr` does not pass, so the layout sign-off that a release needs is missing. The first four items say where layout and gate level fall short. The list names every missed target, failing check and missing piece.
@@ -268,6 +352,12 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, except in the frame a give-up cuts.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
+- CI takes 2,311 s for both blocks, past the half hour it aims at. The proofs cannot finish before 1,445 s, because `ref_valid` is one task of that length, and the steps that depend on a build (the mutants of both blocks, the tone mapper's coverage and the unit testbenches) fill the rest. Each top-level run has a wall-clock limit of 600 s, which the slowest runs (`fault_recovery`, about 450 s on an idle core) approach when the host is loaded.
+- Tone mapper layout: `syn/ltm/config.mk` and `syn/ltm/constraint.sdc` set the block up for the flow, but no layout has been run. At 334,915 cells the block is far past one run, and no reduced configuration or slice runs are set up yet, so it has no layout, no hold figure and no gate-level run. Its tightest path before placement is a divide lane of the grid builder at +12.9 ps, and each grid bank's registers drive the pins of 35 macros, which layout will have to buffer.
+- Tone mapper mutants L16 and L18 are waived, which uses the two waivers of that table. Each changes a reset value that is reloaded before use. The x-propagation proof of L18 on `ant_ltm_grid` did not decide within 1,500 s.
+- The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
+- The tone mapper's testbench compares STATUS, IRQ_STATUS, the counters and `irq` only when no traffic runs, so the order of a W1C write or CLEAR_COUNTERS against an event in the same cycle is not checked. A curve table write to the bank a frame is using is not tested, and which input line each output line leaves beside is not checked, only the order and content of the output.
+- The grid of a frame is complete before the next frame's first pair beat only if the splat reports its last vertex row within 16 cycles of the frame's last pair beat (about 6 today). A checker assertion holds this in every test, but it is not proven.
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
 - At F = 0 the merge error passes 0.5% up to about 107 codes in `make accuracy`. Rounding to whole codes alone passes it below 100 codes, so this is a limit of the 20-bit format.
