@@ -75,7 +75,7 @@ module mut_ltm_grid_unit (
       .ltm_grid_drop       (ltm_grid_drop)
   );
 
-  assign mem_active = dut.u_mem.mem_active;
+  assign mem_active = dut.u_mem.mem_active_next;
   assign mem_slice_en = dut.u_mem.mem_slice_en;
   assign mem_slice_col = dut.u_mem.mem_slice_col;
   assign mem_slice_row = dut.u_mem.mem_slice_row;
