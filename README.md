@@ -326,7 +326,7 @@ Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another ta
 | Line and branch coverage | every unit at 98.1% or more of lines and 100% of branches, 99.6% and 100% in all; two elaboration-time exclusions with a reason | 90% per unit | `make ltm-coverage` |
 | Cover points | 39 of 40 hit, with points for every design review row and every fault among them; `c_smooth_stall` is waived because it cannot be reached | all hit or listed | `make ltm-coverage` |
 | Formal proofs | 6 of 6 tasks pass at small sizes: the input unit's geometry by 3-induction, its timeout bound by abc pdr, its progress step by 6-induction, the output FIFO's credit bound by 4-induction, two cover tasks | all pass | `make ltm-formal` |
-| Mutants | 30 rows: 23 killed by their test, L01, L02, L13, L23 and L24 proved by x-propagation to change a reset value that no output shows, L16 and L18 waived with a reason | all killed, at most two waived | `make ltm-mutants` |
+| Mutants | 30 rows: 23 killed by their test, L01, L02, L13, L23 and L24 proved by x-propagation to change a reset value that no output shows, L16 and L18 waived with a reason. In the CI run L13's proof could not read its harness, which named a signal the grid's timing fix had renamed; with the harness corrected, `scripts/mutants.py --table dv/mutants/ltm_mutants.tsv run --only L13` proves it | all killed, at most two waived | `make ltm-mutants` |
 
 `make ltm-synth` (ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement) of the final tone mapper RTL gives 334,915 cells, 188 macros and 115,883 um^2, with no failing endpoint. The first run had 6,693, from RAM address and select nets that fanned out to 800 small macros of the grid banks (-7,563.6 ps) and 116 of the splat slots (-728.8 ps). The banks and slots are now built from wider parts that map to fewer, larger macros, and each grid bank registers its own access.
 
