@@ -67,7 +67,7 @@ We take the write stream (``tnr_wr_*``) at up to one beat per clock. Four beats 
 - Bursts leave in line order, and within a line in address order. AWID is 0, AWSIZE 5, AWBURST INCR, AWCACHE 0011 and AWPROT 000.
 - An AW is issued only when all its words are in the write buffer. The W beats of a burst follow its AW handshake, in order, with WLAST on the last one. W beats of different bursts never interleave.
 - WSTRB is all ones, except for beats read from the write buffer after a write watchdog give-up, which carry WSTRB zero (their data is no longer wanted, but the accepted AW is still owed its beats).
-- At most 16 write bursts wait for their B response. BREADY is high whenever the block is out of reset.
+- At most 16 write bursts wait for their B response. We keep them in the write ledger from the AW handshake to their B, whichever frame they belong to, so the ledger is full when AW handshakes outnumber B handshakes by 16. BREADY is high whenever the block is out of reset.
 - ``ref_wr_ready`` is low while the write buffer has no room, and on the SOF beat of frame n until we have made frame n's decision.
 
 Read traffic
@@ -134,12 +134,19 @@ Errors and watchdogs
    * - SLVERR or DECERR on a B of the current frame
      - EV_WR_ERR, once per response
      - The remaining writes are still issued. The frame's buffer stays invalid.
-   * - AWVALID or WVALID high without a handshake on either channel for WR_WDOG cycles
+   * - Write path blocked for WR_WDOG cycles in a row (see below)
      - EV_WR_WDOG
      - Write give-up. The frame's remaining writes are dropped, its stream is still taken and discarded. An AW already offered stays until accepted and gets its W beats. No new AW is issued until every accepted burst has had its W beats and its B. A frame that starts while the give-up is pending is discarded whole. The frame's buffer stays invalid.
    * - Last B of a frame not back B_DEADLINE cycles after its last W beat
      - EV_B_DEADLINE
-     - The frame's writes count as completed, so the next decision can go ahead. Its remaining B responses are discarded. The frame's buffer stays invalid.
+     - The frame's writes count as completed, so the next decision can go ahead. Its remaining B responses are discarded when they arrive and keep their ledger entries until then. The frame's buffer stays invalid.
+
+The write path is blocked in a cycle with no AW or W handshake in which either
+
+- AWVALID or WVALID is high, or
+- the write ledger is full, no B arrives and no deadline runs.
+
+A deadline runs from the cycle after a frame's last W beat up to and including the cycle in which its last B arrives or its deadline passes. Any other cycle starts the count again. The second case bounds every wait for a write response outside a deadline: a frame whose bursts cannot enter the ledger gives up after WR_WDOG cycles, so its stream keeps flowing, the output runs on and its decision, and the next frame's, are not held. While the subordinate withholds B, the give-up stays pending and each frame that starts is discarded whole on the write path, so the next frames run with a restarted reference. Once the withheld responses arrive they are discarded, the give-up ends and writing resumes with the next frame that starts.
 
 A read error or a watchdog expiry takes effect in its own cycle. We decide no read in that cycle, so no AR follows an error beat or appears during a give-up, not even one that would have been decided in the same cycle.
 

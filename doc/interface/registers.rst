@@ -549,7 +549,7 @@ Interrupts and counters
      - Fill watchdog expired
    * - 12
      - WR_WDOG
-     - Write path stalled past the watchdog
+     - Write path blocked past the watchdog (AW or W refused, or a full write ledger with no B)
    * - 13
      - B_DEADLINE
      - Last write response missed its deadline

@@ -117,7 +117,8 @@ module ant_ltm_in_frame (
   assign start_offered = s_axis_tvalid && s_axis_tuser[0];
 
   // A frame start offered to an open frame is held off combinationally, so it is never taken.
-  assign s_axis_tready = listen && (!frame_open || (room && !start_offered));
+  // The excess beats of a long line enter nothing, so they need no room.
+  assign s_axis_tready = listen && (!frame_open || ((room || drop_q) && !start_offered));
   assign take = s_axis_tvalid && s_axis_tready;
   assign open_now = take && !frame_open && s_axis_tuser[0] && ltm_csr_en_next;
   assign cut = listen && frame_open && start_offered;

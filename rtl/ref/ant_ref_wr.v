@@ -425,8 +425,13 @@ module ant_ref_wr (
   assign m_axi_bready = wr_bready_q;
 
   // WATCHDOG
+  // A full ledger with no B blocks the path as surely as a refused AW, so it counts too. The
+  // frame's own deadline covers the wait for its last responses and holds that count off.
   reg [ANT_CFG_WDOG_W-1:0] wr_wdog_cnt_q;
-  wire wr_stalled = (wr_awvalid_q && !m_axi_awready) || (wr_wout_valid && !m_axi_wready);
+  wire wr_dl_phase;
+  wire wr_ledger_full = wr_ledger_total >= REF_LEDGER_DEPTH[REF_LEDGER_CNT_W:0];
+  wire wr_b_blocked = wr_ledger_full && !wr_b_hs && !wr_dl_phase;
+  wire wr_stalled = (wr_awvalid_q && !m_axi_awready) || (wr_wout_valid && !m_axi_wready) || wr_b_blocked;
   wire wr_moving = wr_aw_hs || wr_w_hs;
   wire [ANT_CFG_WDOG_W-1:0] wr_wdog_limit = (ctx_wr_wdog == {ANT_CFG_WDOG_W{1'b0}}) ? 16'd1 : ctx_wr_wdog;
   wire [ANT_CFG_WDOG_W:0] wr_wdog_next = {1'b0, wr_wdog_cnt_q} + 17'd1;
@@ -479,7 +484,8 @@ module ant_ref_wr (
       && (wr_dl_next >= {1'b0, ctx_deadline});
   wire wr_fr_quiet = wr_live_next == {REF_LEDGER_CNT_W{1'b0}};
 
-  assign wr_abandon = wr_wdog_fire || wr_dl_expire;
+  assign wr_abandon  = wr_wdog_fire || wr_dl_expire;
+  assign wr_dl_phase = wr_fr_wait_q || (wr_fr_active_q && wr_fr_eof_q && wr_flushed);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
