@@ -147,7 +147,7 @@ Exposure 0 is the time base. Its accepted frame start opens a frame. Exposure 1 
 
 A line that disappears without a trace is the case that breaks counters in most pipelines. We track it by time. A line timer on exposure 0 makes a virtual line start when exposure 0 misses a line, and exposures 1 and 2 are expected once per exposure-0 period, so a period with no line followed by a period with a single line marks the lost one. A late line is the other case, and it shows as two lines in the following period. A line already declared missing is dropped at the port, so a stale line never holds a slot.
 
-The aligner releases line y of all enabled exposures together once each is complete or declared missing. It never waits on a line that can no longer arrive. A frame start of exposure 0 while the previous frame still owes lines drops the whole new frame, which keeps at most two frames in flight and turns a runt frame into one dropped frame rather than a broken one.
+The aligner releases line y of all enabled exposures together once each is complete or declared missing. It never waits on a line that can no longer arrive. A frame start of exposure 0 while the previous frame is still open (its last line has not left the aligner) drops the whole new frame, which keeps at most two frames in flight and turns a runt frame into one dropped frame rather than a broken one.
 
 Padded lines are untrusted as well as repaired. Zero padding looks like a dark, unsaturated exposure with the lowest variance, so it would otherwise win the merge.
 

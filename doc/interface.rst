@@ -146,6 +146,7 @@ Reset
 The block has one clock and one reset, so a reset always resets the whole block together with the AXI4 subordinate, which shares ``rst_n`` as ARESETn.
 
 - Control state is cleared asynchronously when ``rst_n`` falls. RAM contents are not cleared and never read before they are written.
-- While ``rst_n`` is low and for two clock edges after it rises, no output valid is high (``m_axis_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``), no ready is high (``m_axi_bready``, ``m_axi_rready``, ``pready``), and input beats are ignored.
+- The release of ``rst_n`` passes a two-flop synchronizer. Let ``rst_n`` rise in cycle t0, so that the clock edge ending t0 is the first to sample it high. Cycle t0+2 is then the first cycle after reset.
+- While ``rst_n`` is low and through cycle t0+2, no output valid is high (``m_axis_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``) and no ready is high (``m_axi_bready``, ``m_axi_rready``, ``pready``). Sensor beats before t0+2 are ignored.
+- A sensor beat in cycle t0+2 is taken, and an APB setup cycle may fall in t0+2. ``pready``, ``m_axi_bready`` and ``m_axi_rready`` are high from cycle t0+3.
 - After reset both reference buffers are invalid, so the first frame runs with a restarted reference. Frame numbering restarts at 0, the shadow banks and the working set hold their reset values, and counters and interrupt status are zero.
-- A transfer in the first cycle after the block leaves reset is taken normally.

@@ -121,7 +121,7 @@ The datapath from the line pair buffer to the output is a fixed-latency pipeline
 
 ``s_axis_tready`` is low only in these cases:
 
-- in reset and in the first cycle after it,
+- while ``rst_n`` is low and through cycle t0+2 of the Reset section,
 - while an odd line of an open frame waits for room in the output pipeline,
 - while an odd line waits until the odd line of the line pair before it has been read out. With the output always ready this happens only when a frame with a smaller W follows a frame with a larger one, because the last line of the earlier frame is read out at its own W,
 - while the block generates beats (Input repair) and in the cycle in which a frame times out,
@@ -227,6 +227,6 @@ Registers
 Reset
 =====
 
-- ``rst_n`` resets the whole block. It is asserted asynchronously, and its release is synchronized by two flops inside the block.
-- While the block is in reset and in the first cycle after the synchronized release, ``s_axis_tready`` and ``pready`` are low and ``m_axis_tvalid`` is low.
+- ``rst_n`` resets the whole block. It is asserted asynchronously, and its release is synchronized by two flops inside the block. Let ``rst_n`` rise in cycle t0, so that the clock edge ending t0 is the first to sample it high. Cycle t0+2 is then the first cycle after reset.
+- While ``rst_n`` is low and through cycle t0+2, ``s_axis_tready``, ``pready`` and ``m_axis_tvalid`` are low. ``s_axis_tready`` and ``pready`` are high from cycle t0+3, so the first input beat and the first APB access cycle can be taken in t0+3. An APB setup cycle may fall in t0+2.
 - Reset empties the line buffers, the pipeline and the output FIFO, leaves no frame open and no valid grid, sets the frame parity to 0, restores every register to its reset value and clears every counter and interrupt status bit. The RAM contents are not cleared, and nothing the block does after reset depends on them.

@@ -239,7 +239,7 @@ The unit takes one beat per clock without gaps, and emits one beat per clock wit
 - Line period. Exposure-0 line starts must be at least N x W/4 cycles apart on average, the input's full occupancy. At 3840 pixels and three exposures this is 2,880 cycles, against the 4,259-cycle period at 60 fps.
 - Line order. In each sensor line period exposure 0's line starts first. A line of exposure 1 or 2 that starts before it falls into the previous period.
 - Stagger. Exposure e's line y starts in period y + s_e with s_1 <= 16 and s_2 - s_1 <= 16, at most one period late.
-- Vertical blanking, measured on exposure 0 from the start of line H-1 to the next frame start. It must cover the stagger of the last exposure s_{N-1}, the backstop that closes a frame whose last lines are lost, the release of line H-1 and the drain of the last tile row through the 16-line delay line downstream: more than (s_{N-1} + 2) x LTO + 17 x W/4 cycles. With three exposures at the largest stagger (s_2 = 32), W = 3840 and LTO = 6,400 cycles this is 233,920 cycles or 55 line periods of 4,259 cycles (the 60 fps frame has 90). A clean frame closes about 2 + s_{N-1} line periods after exposure-0 line H-1, so a shorter blanking works until a frame's last line is lost, and then the next frame is dropped.
+- Vertical blanking, measured on exposure 0 from the start of line H-1 to the next frame start. It must cover the stagger of the last exposure s_{N-1}, the backstop that closes a frame whose last lines are lost, the release of line H-1, the drain of the last tile row through the 16-line delay line downstream, and the wait for a frame's last write response, because the next frame's reference decision is made only after it: more than (s_{N-1} + 2) x LTO + 17 x W/4 cycles plus the time from a frame's last W beat to its last write response, which is at most REF_B_DEADLINE cycles. With three exposures at the largest stagger (s_2 = 32), W = 3840, LTO = 6,400 cycles and REF_B_DEADLINE at its reset value of 65,536 cycles this is 299,456 cycles or 71 line periods of 4,259 cycles (the 60 fps frame has 90). A clean frame closes about 2 + s_{N-1} line periods after exposure-0 line H-1, so a shorter blanking works until a frame's last line is lost, and then the next frame is dropped. A late last write response holds the next frame's decision and keeps that frame open at the aligner, so without the write-response term the frame start after it is dropped whole, or with a frame taller than the delay line the pool fills.
 - Output back-pressure. At the maximum stagger (16 and 32 lines) the pool holds 2·s_2 - s_1 + 3 = 51 lines in steady state and at most 2·s_2 - s_1 + 6 = 54 while exposure 2's line y, one period late, is still leaving as its line y+1 starts. That leaves 6 slots, two line periods of input, so the output may be held not ready for up to two line periods without a pool drop. It must then run at full rate until the backlog is gone, which at 3840 x 2160 and 60 fps takes about one line period for every 3.4 line periods of free running. At a stagger of 8 and 16 lines the pool holds at most 30 lines and the margin is 30 slots, ten line periods.
 
 Reset

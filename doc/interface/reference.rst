@@ -265,4 +265,4 @@ Ports
 Reset
 -----
 
-``rst_n`` is also ARESETn, so the subordinate is reset with us and no transfer survives a reset. While in reset ARVALID, AWVALID, WVALID, BREADY, RREADY, ``ref_wr_ready``, ``ref_mc_req_ready``, ``ref_rf_req_ready``, ``ref_dec_valid``, ``ref_mc_rsp_valid``, ``ref_rf_rsp_valid`` and ``ref_fill_valid`` are low. The ready outputs rise in the second cycle after reset ends, so a request offered in the first cycle is taken one cycle later. Reset clears both valid bits and the frame numbering, and empties both ledgers, the write buffer and the band. Band and write-buffer RAM contents are not reset and are never read before being written.
+``rst_n`` is also ARESETn, so the subordinate is reset with us and no transfer survives a reset. With cycles numbered as in the block's Reset section, ARVALID, AWVALID, WVALID, BREADY, RREADY, ``ref_wr_ready``, ``ref_mc_req_ready``, ``ref_rf_req_ready``, ``ref_dec_valid``, ``ref_mc_rsp_valid``, ``ref_rf_rsp_valid`` and ``ref_fill_valid`` are low while ``rst_n`` is low and through cycle t0+2. BREADY and RREADY are high from t0+3, and the three request readies can rise from t0+3, so a request offered in t0+2 is taken in t0+3 at the earliest. Reset clears both valid bits and the frame numbering, and empties both ledgers, the write buffer and the band. Band and write-buffer RAM contents are not reset and are never read before being written.

@@ -6,7 +6,7 @@ The register block (``ant_csr``) is an AMBA 3 APB subordinate with a 12-bit byte
 APB access
 ----------
 
-- The block answers with zero wait states. ``pready`` is low while the block is in reset and in the first cycle after ``rst_n`` rises, and high at every other time.
+- The block answers with zero wait states. ``pready`` is low while ``rst_n`` is low and through cycle t0+2 of the Reset section, and high at every other time.
 - A transfer is a setup cycle (``psel`` high, ``penable`` low) followed by one access cycle (``psel`` and ``penable`` high). ``paddr``, ``pwrite`` and ``pwdata`` must hold from the setup cycle to the end of the access cycle.
 - ``paddr[1:0]`` is ignored. Every access moves a whole word.
 - A write takes effect at the clock edge that ends the access cycle. A read returns the register as it is during the access cycle, so an event or a frame start in that same cycle is not yet seen.
@@ -270,7 +270,7 @@ Frame-level registers read back the working set, that is the last value written,
      - [23:0]
      - CYCLES
      - 0x100000
-     - Frame timeout in cycles without an input beat
+     - Frame timeout in cycles without an input beat while the frame owes a line
    * - LINE_TIMEOUT
      - [15:0]
      - CYCLES
@@ -513,7 +513,7 @@ Interrupts and counters
      - Counted item
    * - 0
      - FRAME_DROP
-     - Frame start while the previous frame owes lines
+     - Frame start while the previous frame is still open (its last line has not left the aligner)
    * - 1
      - LINE_DROP
      - Line dropped at the port

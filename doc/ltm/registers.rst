@@ -3,7 +3,7 @@ The register block (``ant_ltm_csr``) is an AMBA 3 APB subordinate with a 12-bit 
 APB access
 ----------
 
-- The block answers with zero wait states. ``pready`` is low while the block is in reset and in the first cycle after the synchronized reset release, and high at every other time.
+- The block answers with zero wait states. ``pready`` is low while ``rst_n`` is low and through cycle t0+2 of the Reset section, and high at every other time.
 - A transfer is a setup cycle (``psel`` high, ``penable`` low) followed by one access cycle (``psel`` and ``penable`` high). ``paddr[1:0]`` is ignored.
 - A write takes effect at the clock edge that ends the access cycle. A read returns the register as it is during the access cycle.
 - ``prdata`` and ``pslverr`` are valid in the access cycle only. Outside a read access ``prdata`` is 0.
@@ -21,6 +21,7 @@ Commit and shadow banks
 - Writing COMMAND with COMMIT set copies the working set into the committed set and sets STATUS.COMMIT_PENDING. Each frame open copies the committed set into the shadow bank of that frame's parity and clears COMMIT_PENDING. A later commit before that frame open replaces the earlier one.
 - A commit in the same cycle as a frame open acts after it. The frame takes the committed set from before the commit, and COMMIT_PENDING stays set for the next frame open.
 - After reset the working and committed sets hold the reset values.
+- Frame-level registers read back the working set, the last value written.
 - A working set is a legal frame if W is a multiple of 16 from 256 to 3840, H is even from 64 to 2160, CTRL.S is 0, 1 or 2, and the grid has at most 64 x 40 spatial vertices, with floor((W - 1) / S) + 2 vertices across and floor((H - 1) / S) + 2 down.
 - Each unit uses the shadow bank of the frame its beats belong to, so a commit never changes a frame already open or still leaving.
 

@@ -20,7 +20,7 @@ This tree is not yet release 1.0, because `make pnr`, which a release must pass,
 ## Features
 
 - AXI4-Stream input of four 12-bit pixels with no TREADY. TUSER carries frame start, exposure index and a per-line error flag.
-- Ingress repair: lines are numbered per exposure against the stagger actually seen, lost lines are found by time, short lines are padded and untrusted, long lines truncated, extra and stray lines dropped at the port, frames closed on timeout while they still owe the sensor a line, so a held output never times out a complete frame. A frame that starts while the previous one still owes lines is dropped whole.
+- Ingress repair: lines are numbered per exposure against the stagger actually seen, lost lines are found by time, short lines are padded and untrusted, long lines truncated, extra and stray lines dropped at the port, frames closed on timeout while they still owe the sensor a line, so a held output never times out a complete frame. A frame that starts while the previous one is still open (its last line has not left the aligner) is dropped whole.
 - Concealment of untrusted and missing lines from the same-color lines two above and below, static defect map of up to 4,096 entries and dynamic detection that catches same-color pairs, also on the frame's edge lines and columns and in its corners.
 - HDR merge with weights from a shot-plus-read noise model per exposure and gain, a saturation-aware roll-off, a clip floor, a ghost test that falls back to one exposure, reciprocals by table plus one Newton step, and 0 to 2 output fraction bits.
 - Tile motion search over +/-16 pixels: coarse search on 4x-binned green luma, refine at full resolution through the reference band, even vectors, and a zero-vector margin that grows with the SAD so noise does not move a static scene.
@@ -89,8 +89,8 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
 | Monotonic ramp across every knee | no falling step on 354 ramps, with and without the ghost test | none | `make accuracy` |
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
-| PSNR gain after 8 static frames, reset values | +4.94 dB textured, +5.68 dB smooth | at least 4 dB | `make psnr` |
-| PSNR change in the moving region, reset values | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
+| PSNR gain after 8 static frames, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | +4.94 dB textured, +5.68 dB smooth | at least 4 dB | `make psnr` |
+| PSNR change in the moving region, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
 | Line and branch coverage | 99.2% of lines and 98.9% of branches over 99 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
 | Cover points | 77 of 77 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
 | Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,445 s), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
