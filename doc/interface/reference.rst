@@ -76,7 +76,7 @@ Read traffic
 A frame with ``use_ref`` = 1 fetches lines 0 to H-1 of its reference buffer in order, each line cut into bursts exactly like a write. ARID is 0 and ARSIZE, ARBURST, ARCACHE and ARPROT are as for writes. The fill starts at the decision and runs as far ahead as the band allows:
 
 - Line L goes into band slot L mod 50. A slot holding line j is free again once the write stream has taken the last beat of line j+16 of the same frame. So line L may be requested when L < 50, or when at least L-33 lines of the frame have been written.
-- At most 16 read bursts are in flight (AR handshake to the last R beat). RREADY is high whenever the block is out of reset.
+- At most 16 read bursts are in flight (AR handshake to the last R beat). RREADY is high from cycle t0+3 of the block's Reset section.
 - Lines count as filled in order: line L is filled when the last beat of its last burst has arrived with OKAY.
 - A frame with ``use_ref`` = 0 issues no read.
 
