@@ -59,7 +59,7 @@ First round
    * - DR7
      - A frame cut at line 100 followed at once by the next frame start owes 2,060 lines while the next frame fills the pool.
      - high
-     - A frame start while the previous frame owes lines drops the new frame whole. At most two frames are in flight.
+     - A frame start while the previous frame is still open (its last line has not left the aligner) drops the new frame whole. At most two frames are in flight.
      - ``runt_frames``, ``unit_ing``
    * - DR8
      - A pixel saturated in every exposure computes 0 x 1/0.

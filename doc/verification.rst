@@ -99,7 +99,7 @@ A sensor frame carries a list of faults, each naming an exposure, a line and an 
    * - EARLY
      - Line sent the given number of periods early, after the lines already in that period
 
-A disabled exposure is a sensor that sends more exposures than CTRL.EXPN, and a frame start while the previous frame owes lines is a CUT frame followed at once by the next frame.
+A disabled exposure is a sensor that sends more exposures than CTRL.EXPN, and a frame start while the previous frame is still open is a CUT frame followed at once by the next frame.
 
 Checks
 ------
@@ -559,7 +559,7 @@ Throughput and full frame
 Denoising
 ~~~~~~~~~
 
-``make psnr`` at the reset values, on the tree of the Results section:
+``make psnr`` at the register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model, on the tree of the Results section:
 
 .. list-table::
    :header-rows: 1

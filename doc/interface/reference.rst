@@ -67,7 +67,7 @@ We take the write stream (``tnr_wr_*``) at up to one beat per clock. Four beats 
 - Bursts leave in line order, and within a line in address order. AWID is 0, AWSIZE 5, AWBURST INCR, AWCACHE 0011 and AWPROT 000.
 - An AW is issued only when all its words are in the write buffer. The W beats of a burst follow its AW handshake, in order, with WLAST on the last one. W beats of different bursts never interleave.
 - WSTRB is all ones, except for beats read from the write buffer after a write watchdog give-up, which carry WSTRB zero (their data is no longer wanted, but the accepted AW is still owed its beats).
-- At most 16 write bursts wait for their B response. We keep them in the write ledger from the AW handshake to their B, whichever frame they belong to, so the ledger is full when AW handshakes outnumber B handshakes by 16. BREADY is high whenever the block is out of reset.
+- At most 16 write bursts wait for their B response. We keep them in the write ledger from the AW handshake to their B, whichever frame they belong to, so the ledger is full when AW handshakes outnumber B handshakes by 16. BREADY is high from cycle t0+3 of the block's Reset section.
 - ``ref_wr_ready`` is low while the write buffer has no room, and on the SOF beat of frame n until we have made frame n's decision.
 
 Read traffic
@@ -88,12 +88,12 @@ Order per frame
 For frame n with parity p the traffic is:
 
 #. Frame n opens (``ing_fs_valid``).
-#. Once frame n-1's writes have completed (last B back or deadline passed), we make frame n's decision and offer it on ``ref_dec_valid``.
+#. Once frame n-1's writes have completed, we make frame n's decision and offer it on ``ref_dec_valid``. A frame's writes complete when its last B is back or its deadline has passed. Those of a frame given up or discarded whole complete at the later of its give-up and the taking of its EOF beat on the write stream, with no deadline and no wait for its B responses.
 #. With ``use_ref`` = 1 the fill of buffer 1-p starts at once.
 #. Frame n's write stream starts after ant_me took the decision. Its writes go to buffer p.
 #. After the last W beat of the frame we wait for its B responses, for at most B_DEADLINE cycles.
 
-Frame n's writes to buffer p start only after frame n-1's reads of buffer p have all been filled or abandoned, because frame n's first beat follows frame n-1's last beat, and frame n-1's MC reads needed every line. Frame n's reads of buffer 1-p start only after every write response of frame n-1 has arrived or the deadline has passed. A read of an abandoned fill may still be in flight when the next frame writes that buffer. The read data is discarded, so the order of the two at the DRAM does not matter.
+Frame n's writes to buffer p start only after frame n-1's reads of buffer p have all been filled or abandoned, because frame n's first beat follows frame n-1's last beat, and frame n-1's MC reads needed every line. Frame n's reads of buffer 1-p start only after every write response of frame n-1 has arrived or the deadline has passed. A frame whose writes were given up or discarded leaves its buffer invalid, so the next frame does not read it. A read of an abandoned fill may still be in flight when the next frame writes that buffer. The read data is discarded, so the order of the two at the DRAM does not matter.
 
 Decision and validity
 ---------------------
@@ -136,7 +136,7 @@ Errors and watchdogs
      - The remaining writes are still issued. The frame's buffer stays invalid.
    * - Write path blocked for WR_WDOG cycles in a row (see below)
      - EV_WR_WDOG
-     - Write give-up. The frame's remaining writes are dropped, its stream is still taken and discarded. An AW already offered stays until accepted and gets its W beats. No new AW is issued until every accepted burst has had its W beats and its B. A frame that starts while the give-up is pending is discarded whole. The frame's buffer stays invalid.
+     - Write give-up. The frame's remaining writes are dropped, its stream is still taken and discarded. An AW already offered stays until accepted and gets its W beats. No new AW is issued until every accepted burst has had its W beats and its B. The give-up is pending from the expiry cycle until that has happened and the write buffer is empty, and one cycle more, and the watchdog does not fire again meanwhile. A frame whose SOF beat is taken on the write stream while the give-up is pending is discarded whole. The frame's buffer stays invalid.
    * - Last B of a frame not back B_DEADLINE cycles after its last W beat
      - EV_B_DEADLINE
      - The frame's writes count as completed, so the next decision can go ahead. Its remaining B responses are discarded when they arrive and keep their ledger entries until then. The frame's buffer stays invalid.

@@ -61,7 +61,7 @@ The test command is `make ci` (CI runs it through `.ci/run`, which also installs
 | `make test` | every top-level test on its fixed seeds, with every unit checker bound, on the coverage build, leaving each run's coverage data |
 | `make test-macros` | short top-level tests with the RAM wrappers mapped to the macro models |
 | `make test-reduced` | short top-level tests and the `ant_ing` unit testbench of the reduced-size ingress build (`ANT_REDUCED`) |
-| `make psnr` | denoising figures on generated scenes at the register reset values |
+| `make psnr` | denoising figures on generated scenes, at the register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model |
 | `make coverage` | line and branch coverage per unit and the cover points, from the data of the last `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every mutant of the table against its catching test |
