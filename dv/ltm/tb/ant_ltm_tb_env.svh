@@ -41,7 +41,8 @@ endclass
 
 // ENVIRONMENT
 // One monitor process samples every port at each edge, feeds the model exactly what the block
-// takes, compares every output beat and APB answer, and runs the watchdogs.
+// takes, compares every output beat and APB answer, checks s_axis_tready against the cases in
+// which it may be low, and runs the watchdogs.
 class ant_ltm_env;
   virtual ant_ltm_sys_if sys;
   virtual ant_ltm_in_if in_vif;
@@ -76,6 +77,12 @@ class ant_ltm_env;
   longint out_wait;  // ready cycles with a beat expected and none offered
   longint in_wait;  // cycles with a beat offered, the sink ready and the input not ready
   longint apb_wait;  // access cycles without pready
+  bit repairing;  // generated beats may still be due
+  longint ready_low_odd;  // cycles with s_axis_tready low while an odd line is due
+  longint ready_low_repair;  // ... while generated beats may be due
+  longint ready_low_start;  // ... with a frame start offered to an open frame
+  longint ready_low_unlisted;  // ... in no listed case
+  bit ready_unlisted_prev;
   longint progress_limit = 20000;
   longint max_cycles = 3000000;
   bit finished;
@@ -168,9 +175,14 @@ class ant_ltm_env;
 
     // Input
     if ($isunknown(in_vif.tready)) ant_ltm_log::error("s_axis_tready unknown");
-    else if (in_vif.tready && in_vif.tvalid) model.in_beat(in_vif.tdata, in_vif.tuser, in_vif.tlast);
-    else if (in_vif.tready && !in_vif.tvalid) model.in_idle();
-    else if (!in_vif.tready && in_vif.tvalid && in_vif.tuser[0]) model.in_offer_start();
+    else begin
+      int repairs = repair_events();
+      if (since_release > 3) check_ready();
+      if (in_vif.tready && in_vif.tvalid) model.in_beat(in_vif.tdata, in_vif.tuser, in_vif.tlast);
+      else if (in_vif.tready && !in_vif.tvalid) model.in_idle();
+      else if (!in_vif.tready && in_vif.tvalid && in_vif.tuser[0]) model.in_offer_start();
+      if (repair_events() != repairs) repairing = 1;
+    end
 
     if (apb_access && apb_vif.pwrite === 1'b1) apb_check();
 
@@ -186,6 +198,49 @@ class ant_ltm_env;
       prev_out_user = out_vif.tuser;
       prev_out_last = out_vif.tlast;
     end
+  endfunction
+
+  // READY MONITOR
+  // The room left in the output pipeline and the read-out of the previous odd line are not
+  // seen at the ports, so every cycle of an odd line that is not yet complete may be low. The
+  // end of generated beats is not seen either, so a repair may hold the input low from the
+  // cycle after its cause until s_axis_tready first rises again.
+  function int repair_events();
+    return model.csr.raised[LTM_EV_SHORT_LINE] + model.csr.raised[LTM_EV_CUT_FRAME] +
+        model.csr.raised[LTM_EV_TIMEOUT];
+  endfunction
+
+  // One error per stretch of unlisted cycles, so that other checks stay in the log.
+  function void check_ready();
+    bit open = model.state == ant_ltm_model::OPEN;
+    bit unlisted = 0;
+    if (in_vif.tready === 1'b1) repairing = 0;
+    else if (repairing) ready_low_repair++;
+    else if (open && in_vif.tvalid === 1'b1 && in_vif.tuser[0] === 1'b1) ready_low_start++;
+    else if (open && model.line % 2 == 1 && !model.dropping) ready_low_odd++;
+    else begin
+      unlisted = 1;
+      ready_low_unlisted++;
+      if (!ready_unlisted_prev)
+        ant_ltm_log::error($sformatf(
+                           "s_axis_tready low in no case of the back-pressure list: %s, s_axis_tvalid %b",
+                           input_state(), in_vif.tvalid));
+    end
+    ready_unlisted_prev = unlisted;
+  endfunction
+
+  function string input_state();
+    case (model.state)
+      ant_ltm_model::OPEN: begin
+        if (model.dropping)
+          return $sformatf("frame %0d open, dropping the excess of long line %0d", model.cur.number,
+                           model.line);
+        return $sformatf("frame %0d open at line %0d beat %0d", model.cur.number, model.line,
+                         model.beat);
+      end
+      ant_ltm_model::COMPLETE: return $sformatf("frame %0d complete", model.cur.number);
+      default: return "no frame open";
+    endcase
   endfunction
 
   function void apb_check();
@@ -244,6 +299,8 @@ class ant_ltm_env;
                                 model.out_q.size()));
     beats_lost_in_reset += model.out_q.size();
     model.reset();
+    repairing = 0;
+    ready_unlisted_prev = 0;
     first_live_frame = model.frames.size();
     quiet = 0;
   endfunction
@@ -387,6 +444,9 @@ class ant_ltm_env;
                       frames_checked, beats_checked, beats_lost_in_reset, resets));
     ant_ltm_log::info($sformatf("stream beats %0d, frames opened %0d, cycles %0d",
                                 stream.beats_sent, model.frames_opened, now()));
+    ant_ltm_log::info($sformatf(
+                      "s_axis_tready low: %0d cycles on an odd line, %0d in repair, %0d with a frame start offered, %0d in no listed case",
+                      ready_low_odd, ready_low_repair, ready_low_start, ready_low_unlisted));
     ant_ltm_log::info($sformatf("model events: done %0d short %0d long %0d cut %0d timeout %0d extra %0d outside %0d drop %0d",
                                 model.csr.raised[0], model.csr.raised[1], model.csr.raised[2],
                                 model.csr.raised[3], model.csr.raised[4], model.csr.raised[5],

@@ -16,6 +16,7 @@ package ant_ltm_tb_pkg;
   `include "ant_ltm_tb_tests_fault.svh"
   `include "ant_ltm_tb_tests_unit.svh"
   `include "ant_ltm_tb_tests_area.svh"
+  `include "ant_ltm_tb_tests_ready.svh"
   `include "ant_ltm_tb_tests_cov.svh"
   `include "ant_ltm_tb_tests_mutant.svh"
   `include "ant_ltm_tb_runner.svh"

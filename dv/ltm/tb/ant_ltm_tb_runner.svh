@@ -53,6 +53,7 @@ class ant_ltm_runner;
         t = ant_ltm_area_tests::make(name, env);
         if (t == null) t = ant_ltm_cov_tests::make(name, env);
         if (t == null) t = ant_ltm_mutant_tests::make(name, env);
+        if (t == null) t = ant_ltm_ready_tests::make(name, env);
         if (t == null) begin
           $display("TEST FAILED %s: no such test", name);
           return;

@@ -5,6 +5,9 @@ typedef struct {
   bit last;
   int gap;  // cycles with tvalid low before the beat is offered
   int hold;  // cycles the beat is offered before it is withdrawn, 0 to offer it until taken
+  bit excess;  // beat after beat W/4 - 1 of a long line
+  int line;  // line of the frame as sent
+  int index;  // beat of that line as sent
 } ant_ltm_item_t;
 
 // FRAME AS SENT
@@ -44,6 +47,12 @@ class ant_ltm_stream;
   longint stalled_cycles;  // cycles with tvalid high and tready low
   bit count_stalls = 0;
 
+  // Excess beats of long lines
+  bit check_excess = 0;  // each must be taken in the cycle it is first offered
+  bit offering_excess;  // an excess beat is on the port
+  longint excess_taken;
+  longint excess_late;
+
   function new(virtual ant_ltm_in_if v, virtual ant_ltm_sys_if s, ant_ltm_rng r);
     vif = v;
     sys = s;
@@ -66,6 +75,9 @@ class ant_ltm_stream;
     it.user = user;
     it.last = last;
     it.hold = 0;
+    it.excess = 0;
+    it.line = -1;
+    it.index = -1;
     it.gap = gap + pending_gap;
     pending_gap = 0;
     items.push_back(it);
@@ -107,6 +119,9 @@ class ant_ltm_stream;
       for (int b = 0; b < n; b++) begin
         bit [7:0] user = {carry(f.scene_frame, y), f.sof && y == 0 && b == 0};
         push(beat_data(f, y, b % beats), user, last_on_n && b == n - 1, gap_for(f, y, b));
+        items[items.size()-1].line = y;
+        items[items.size()-1].index = b;
+        items[items.size()-1].excess = b >= beats;
       end
       if (y == f.cut_line) break;
     end
@@ -128,6 +143,16 @@ class ant_ltm_stream;
   endfunction
 
   longint withdrawn;
+
+  // An excess beat is dropped without waiting, whatever the output does.
+  function void excess_beat(ant_ltm_item_t it, int offered);
+    excess_taken++;
+    if (!check_excess || offered == 1) return;
+    excess_late++;
+    ant_ltm_log::error($sformatf(
+                       "excess beat %0d of long line %0d taken after %0d cycles offered, expected in its first",
+                       it.index, it.line, offered));
+  endfunction
 
   task run();
     ant_ltm_item_t it;
@@ -155,6 +180,7 @@ class ant_ltm_stream;
       vif.tdata <= it.data;
       vif.tuser <= it.user;
       vif.tlast <= it.last;
+      offering_excess = it.excess;
       offered = 0;
       forever begin
         @(posedge vif.clk);
@@ -170,7 +196,11 @@ class ant_ltm_stream;
           break;
         end
       end
-      if (!flush_req && !(it.hold > 0 && offered >= it.hold)) beats_sent++;
+      if (!flush_req && !(it.hold > 0 && offered >= it.hold)) begin
+        beats_sent++;
+        if (it.excess) excess_beat(it, offered);
+      end
+      offering_excess = 0;
       vif.tvalid <= 1'b0;
     end
   endtask
