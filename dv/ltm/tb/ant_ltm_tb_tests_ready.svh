@@ -128,8 +128,8 @@ class ant_ltm_long_ready extends ant_ltm_area_test;
     foreach (faulted[i]) begin
       ant_ltm_frame_spec f = faulted[i];
       foreach (f.long_lines[line])
-        ant_ltm_log::info($sformatf("frame %0d: line %0d with %0d excess beats", i + 1, line,
-                                    f.long_lines[line]));
+      ant_ltm_log::info(
+          $sformatf("frame %0d: line %0d with %0d excess beats", i + 1, line, f.long_lines[line]));
       env.stream.add_frame(f);
     end
     send_frames(frames - 3, 20);
@@ -142,8 +142,8 @@ class ant_ltm_long_ready extends ant_ltm_area_test;
     // Scenario and events
     geometry.check_done(frames);
     if (env.model.frames.size() != frames) begin
-      ant_ltm_log::error($sformatf("%0d frames opened, the test sends %0d",
-                                   env.model.frames.size(), frames));
+      ant_ltm_log::error($sformatf(
+                         "%0d frames opened, the test sends %0d", env.model.frames.size(), frames));
       return;
     end
     if (!env.model.frames[1].fault || !env.model.frames[2].fault)
@@ -159,14 +159,19 @@ class ant_ltm_long_ready extends ant_ltm_area_test;
 
     // Excess beats
     if (env.stream.excess_taken != excess_sent)
-      ant_ltm_log::error($sformatf("%0d excess beats taken, the test sends %0d",
-                                   env.stream.excess_taken, excess_sent));
+      ant_ltm_log::error(
+          $sformatf(
+          "%0d excess beats taken, the test sends %0d", env.stream.excess_taken, excess_sent));
     if (excess_held == 0)
       ant_ltm_log::error("no excess beat was offered while the output held a beat");
     ant_ltm_log::info($sformatf(
                       "%0d excess beats on %0d long lines, %0d taken late, %0d offered while the output held a beat, up to %0d beats due out",
-                      env.stream.excess_taken, long_lines_sent, env.stream.excess_late,
-                      excess_held, most_pending));
+                      env.stream.excess_taken,
+                      long_lines_sent,
+                      env.stream.excess_late,
+                      excess_held,
+                      most_pending
+                      ));
   endtask
 endclass
 
