@@ -64,13 +64,14 @@ module ant_top_checker (
   wire out_fire = m_axis_tvalid && m_axis_tready;
 
   // RESET QUIET
-  // The block releases its reset two edges after rst_n rises, and the ports stay quiet until then.
-  logic [1:0] rst_seen_q;
+  // The block releases its reset two edges after rst_n rises, so the ports stay quiet through
+  // the cycle after that release (t0+2 of the Reset section).
+  logic [2:0] rst_seen_q;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rst_seen_q <= 2'b00;
-    else rst_seen_q <= {rst_seen_q[0], 1'b1};
+    if (!rst_n) rst_seen_q <= 3'b000;
+    else rst_seen_q <= {rst_seen_q[1:0], 1'b1};
   end
-  wire in_reset = !rst_n || !rst_seen_q[1];
+  wire in_reset = !rst_n || !rst_seen_q[2];
 
   // Random initial state gives the internal reset no falling edge at power-on, so flops are
   // cleared only at the first clock edge; the quiet check starts after it.
