@@ -35,6 +35,7 @@ The testbench (``dv/ltm/tb``) is plain classes run in Verilator, with every boun
 - ``ant_ltm_sink`` drives ``m_axis_tready`` always high, at random per cycle, or high with long stalls.
 - ``ant_ltm_apb`` runs APB accesses, and can start one in the first cycle after a reset.
 - ``ant_ltm_env`` samples every port at each edge, feeds the model only what the block took, compares every output beat and APB read with it, and checks that the ports are quiet in reset and in the first cycle after it. Watchdogs end a run with no output progress, an input stuck not ready with the output ready, or an APB access without ``pready``.
+- A ready monitor flags every cycle after the reset release in which ``s_axis_tready`` is low in none of the cases of the Back-pressure list. Two of those cases cannot be seen at the ports, room in the output pipeline and the read-out of the odd line before, so any low cycle during an odd line that is not yet complete passes. The end of generated beats cannot be seen either, so a repair passes from the cycle after its cause until the ready first rises again.
 - ``ant_ltm_geometry_monitor`` counts the lines and beats of every output frame from the ports alone against the W and H the frame opened with, checks the frame-start bit and TLAST, and keeps the output pixels for tests that look at them.
 
 Every test runs from random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``), so the RAMs start with random contents. A run is reproduced by its test name and seed.
@@ -76,6 +77,8 @@ Tests
      - Reset under an output stall or under traffic. In ``ltm_area_reset_apb`` the stream keeps offering beats through the reset, a write starts in the first cycle after the release and is read back, and the interrupted frame's tail arrives as beats outside a frame.
    * - ``ltm_fault_*``, ``ltm_area_fault_*``
      - One test per fault of the error table (short, long, cut, timeout, extra, outside). The faulted frame follows two clean frames under random back-pressure. Every output frame has its declared size, the output matches the model, the frame after the fault keeps the last clean grid, the next one applies its own again, GRID_DROP is counted once, and the watchdogs show nothing hangs.
+   * - ``ltm_long_ready_even``, ``ltm_long_ready_odd``, ``ltm_long_ready_last``, ``ltm_long_ready_stall``, ``ltm_long_ready_random``
+     - Long lines on even lines, odd lines, the last line and at random, with 1 to 80 excess beats, under a random output that is ready 15 to 60% of cycles or stalled for 3,000 cycles at the first excess beat. Every excess beat is taken in the cycle it is first offered, and LONG_LINE and EXTRA_BEAT match the lines sent.
    * - ``ltm_fault_gaps``, ``ltm_random_faults``
      - Random input gaps and random faults over ten frames.
    * - ``ltm_area_random_start``
