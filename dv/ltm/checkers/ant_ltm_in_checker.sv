@@ -15,6 +15,11 @@ module ant_ltm_in_checker (
     input logic [ 1:0] state,
     input logic        live,
     input logic        generating,
+    input logic        padding,
+    input logic        dropping,
+    input logic        timeout_due,
+    input logic        odd_line,
+    input logic        room,
     input logic [ 9:0] cfg_last_beat,
     input logic [11:0] cfg_last_line,
     input logic [11:0] last_line,
@@ -118,6 +123,18 @@ module ant_ltm_in_checker (
   a_open_takes_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       ltm_in_open |-> take && s_axis_tuser[0] && state != LTM_IN_OPEN);
+
+  // READY LOW ONLY IN THE LISTED CASES
+  wire start_held = state == LTM_IN_OPEN && s_axis_tvalid && s_axis_tuser[0];
+  wire odd_wait = state == LTM_IN_OPEN && odd_line && !dropping && !room;
+  wire repairing = padding || generating || timeout_due;
+
+  a_ready_low_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_axis_tready |-> !live || odd_wait || repairing || start_held);
+  a_ready_while_dropping :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && state == LTM_IN_OPEN && dropping && !repairing && !start_held |-> s_axis_tready);
 
   // CREDITS
   a_valid_has_credit :
@@ -254,6 +271,11 @@ bind ant_ltm_in ant_ltm_in_checker u_ltm_in_checker (
     .state            (u_frame.state_q),
     .live             (u_frame.live_q),
     .generating       (u_frame.close_q),
+    .padding          (u_frame.pad_q),
+    .dropping         (u_frame.drop_q),
+    .timeout_due      (u_frame.tout_due_q),
+    .odd_line         (u_frame.line_q[0]),
+    .room             (u_frame.ltm_in_room),
     .cfg_last_beat    (u_frame.cfg_last_beat),
     .cfg_last_line    (u_frame.cfg_last_line),
     .last_line        (u_frame.last_line_q),

@@ -90,6 +90,7 @@ module ant_ltm_in_tb;
   int stall_len = 0;  // cycles of a forced stall still to come
   int stall_pct_per_k = 0;  // chance per 1000 cycles of a long stall
   int stall_max = 0;
+  bit credit_hold = 1'b0;  // no credit while set
 
   // MODEL STATE
   typedef enum int {
@@ -127,6 +128,8 @@ module ant_ltm_in_tb;
   bit expect_full_rate = 1'b0;
   int stall_run = 0;  // credit-free cycles of the open frame in a row
   int long_stalls = 0;  // stalls of an open frame longer than its timeout
+  int excess_held = 0;  // cycles with an excess beat of a long line offered and not taken
+  int excess_no_room = 0;  // such cycles, taken or not, while an odd line would wait for room
 
   function automatic logic [LTM_SB_W-1:0] make_sb(bit sof, bit eof, bit sol, bit eol, bit kind,
                                                    bit par, bit rep, bit fault, int line, int beat,
@@ -271,9 +274,23 @@ module ant_ltm_in_tb;
         errors++;
       end
     end else begin
+      bit excess_offered;
+
       live++;
       if (live == 1 && s_ready) begin
         $display("ERROR cycle %0d: s_axis_tready high in the first cycle after reset", cycle);
+        errors++;
+      end
+
+      // A dropped beat enters nothing, so it is taken whatever the room of the odd line next.
+      excess_offered = m_state == M_OPEN && m_drop && s_valid && !s_user[0]
+          && !(m_fto != 0 && m_idle == m_fto);
+      if (excess_offered && !dut.ltm_in_room) excess_no_room++;
+      if (excess_offered && !s_ready) begin
+        if (excess_held < 20)
+          $display("ERROR cycle %0d: excess beat of a long line not taken, line %0d", cycle,
+                   m_line - 1);
+        excess_held++;
         errors++;
       end
 
@@ -396,7 +413,9 @@ module ant_ltm_in_tb;
   end
 
   always @(posedge clk) begin
-    if (stall_len > 0) begin
+    if (credit_hold) begin
+      credit <= 1'b0;
+    end else if (stall_len > 0) begin
       stall_len--;
       credit <= 1'b0;
     end else if (stall_pct_per_k != 0 && $urandom_range(999) < stall_pct_per_k) begin
@@ -589,6 +608,41 @@ module ant_ltm_in_tb;
         wait_drain(4000000);
       end
 
+      // A long even line while the odd line after it has no room: the readout of the odd line
+      // before it holds the buffer, because the credit is withheld from the end of that line.
+      "long_line_no_room": begin
+        int excess_total = 0;
+
+        next_w   = 64;
+        next_h   = 8;
+        next_fto = 0;
+        for (int f = 0; f < 6; f++) begin
+          int excess = $urandom_range(1, 24);
+          int even_line = 2 * $urandom_range(1, 3);
+          int wait_limit = 40 * (excess + 16);
+
+          excess_total += excess;
+          for (int y = 0; y < 8; y++) begin
+            push_line((y == even_line) ? 16 + excess : 16, y == 0, 0, 0, 0);
+          end
+          wait (m_state == M_OPEN && m_line == even_line);
+          credit_hold = 1'b1;
+          for (int t = 0; t < wait_limit && !(m_line > even_line && !m_drop); t++) @(posedge clk);
+          credit_hold = 1'b0;
+          wait_drain(20000);
+        end
+        $display("%0d excess beats pushed, %0d cycles with one offered and no room", excess_total,
+                 excess_no_room);
+        if (excess_no_room < excess_total) begin
+          $display("ERROR: excess beats offered while the odd line had room");
+          errors++;
+        end
+        if (d_ev_cnt[LTM_EV_LONG_LINE] != 6) begin
+          $display("ERROR: %0d long lines, 6 pushed", d_ev_cnt[LTM_EV_LONG_LINE]);
+          errors++;
+        end
+      end
+
       // Reset in mid-traffic, then clean and faulty frames.
       "reset": begin
         credit_pct = 80;
@@ -645,6 +699,7 @@ module ant_ltm_in_tb;
       $display("ERROR: no beat checked");
       errors++;
     end
+    if (excess_held != 0) $display("%0d cycles with an excess beat held", excess_held);
     $display("%s: %0d beats checked, %0d frames, events short %0d long %0d cut %0d timeout %0d extra %0d outside %0d",
              test, checked, d_opens, d_ev_cnt[1], d_ev_cnt[2], d_ev_cnt[3], d_ev_cnt[4],
              d_ev_cnt[5], d_ev_cnt[6]);

@@ -7,7 +7,8 @@ LTM_UNIT_IN_FLAGS := --binary --timing --assert --x-assign unique --x-initial un
 
 # test:seed
 LTM_UNIT_IN_RUNS ?= full_rate:1 all_widths:1 faults_small:1 faults_small:2 faults_small:3 \
-	faults_legal:1 faults_legal:2 long_stall:1 long_stall:2 reset:1 reset:2
+	faults_legal:1 faults_legal:2 long_stall:1 long_stall:2 \
+	long_line_no_room:1 long_line_no_room:2 reset:1 reset:2
 
 $(LTM_UNIT_IN_BIN): $(wildcard rtl/ltm/ant_ltm_in*.v rtl/include/ant_ltm_*.vh \
 		dv/ltm/unit/in/* dv/ltm/checkers/ant_ltm_in_checker.sv)
