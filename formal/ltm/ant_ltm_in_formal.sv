@@ -351,6 +351,7 @@ module ant_ltm_in_formal (
   // Each group is one assertion over a vector of named checks, so a trace shows which one broke.
   logic [12:0] geom_bad;
   logic [ 3:0] tout_bad;
+  logic [ 1:0] ready_bad;
 
   always_comb begin
     geom_bad = '0;
@@ -379,6 +380,20 @@ module ant_ltm_in_formal (
     tout_bad[3] = !ltm_in_frame_open && dut.u_frame.live_q && !s_axis_tready;
   end
 
+  // Ready low only while live is low, an odd line waits for room, beats are generated, the frame
+  // times out or a frame start is held. The excess beats of a long line are no odd line.
+  wire start_held = ltm_in_frame_open && s_axis_tvalid && s_axis_tuser[0];
+  wire repairing = dut.u_frame.pad_q || closing || dut.u_frame.tout_due_q;
+  wire dropping = dut.u_frame.drop_q;
+  wire odd_wait = ltm_in_frame_open && dut.u_frame.line_q[0] && !dropping && !dut.ltm_in_room;
+
+  always_comb begin
+    ready_bad = '0;
+    ready_bad[0] = !s_axis_tready && dut.u_frame.live_q && !odd_wait && !repairing && !start_held;
+    ready_bad[1] = ltm_in_frame_open && dropping && dut.u_frame.live_q && !repairing && !start_held
+        && !s_axis_tready;
+  end
+
   always_comb begin
     if (rst_n && !init_q) begin
 `ifdef LTM_IN_GEOM
@@ -387,6 +402,7 @@ module ant_ltm_in_formal (
 `endif
 `ifdef LTM_IN_TOUT
       a_timeout : assert (tout_bad == '0);
+      a_ready : assert (ready_bad == '0);
 `endif
 `ifdef LTM_IN_PROGRESS
       a_progress : assert (quiet_q <= 3'(QuietBound));
