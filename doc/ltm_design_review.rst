@@ -81,4 +81,4 @@ Found in testing
      - W = 256, output ready in 30% of cycles. Line 10 arrives with 64 beats and no TLAST, then 8 more. The line counter already holds the odd line 11, so the ready asks for the odd line's output credit, and ``s_axis_tready`` stays low for tens of cycles while beats that enter nothing are offered.
      - medium
      - The ready does not ask for output room while the excess beats of a long line are dropped.
-     - ``ltm_long_ready_even``, ``ltm_long_ready_random``, the ready monitor of every test
+     - ``ltm_long_ready_even``, ``ltm_long_ready_random``, the ready monitor of every test, unit test ``long_line_no_room``, checker ``a_ready_while_dropping``, formal ``ltm_in_tout``
