@@ -14,6 +14,8 @@ typedef struct packed {
 
 // Read and write watchdogs and the write-response deadline, timed at the manager port.
 class ant_model_bus;
+  localparam int LEDGER_DEPTH = 16;  // write bursts between AW and B
+
   typedef struct {
     bit [31:0] last_addr;  // AW address of the frame's last burst
     int rd_limit;
@@ -29,6 +31,7 @@ class ant_model_bus;
   int unsigned ev[18];
   bit limits_set;
   bit limits_known;  // 0 once two open frames disagree on a limit
+  bit deadline_known;  // 0 once a frame's last W beat came during a give-up
 
   frame_t frames[$];
   int rd_limit;
@@ -56,6 +59,7 @@ class ant_model_bus;
     for (int i = 0; i < 18; i++) ev[i] = 0;
     limits_set = 0;
     limits_known = 1;
+    deadline_known = 1;
     frames.delete();
     rd_limit = 4096;
     wr_limit = 4096;
@@ -114,11 +118,14 @@ class ant_model_bus;
     end
   endfunction
 
-  // AWVALID or WVALID high with no handshake on either channel for WR_WDOG cycles starts a
-  // give-up. It lasts until every accepted burst has had its W beats and its B and no AW is
+  // WR_WDOG blocked cycles in a row start a give-up. A cycle with no AW or W handshake is blocked
+  // when AWVALID or WVALID is high, or when the ledger is full with no B and no deadline running.
+  // The give-up lasts until every accepted burst has had its W beats and its B and no AW is
   // offered, and holds the watchdog off like the read give-up.
   function void write_side(ant_bus_edge_t e);
     burst_t head;
+    bit ledger_full = bursts.size() >= LEDGER_DEPTH;
+    bit deadline_runs = b_waiting;  // from the cycle after the last W beat to its end
 
     // W beats of a burst follow its AW handshake in the same order
     if (e.aw) begin
@@ -133,8 +140,11 @@ class ant_model_bus;
       end
       bursts.push_back(n);
     end
+    // The specification does not say whether a frame whose last burst was accepted before its
+    // give-up still runs a deadline. The model starts none and stops claiming exact counts.
     if (e.w && e.w_last && w_burst < bursts.size()) begin
       bursts[w_burst].w_done = 1;
+      if (bursts[w_burst].frame_last && wr_giveup) deadline_known = 0;
       if (bursts[w_burst].frame_last && !wr_giveup) begin
         b_waiting = 1;
         b_from = 0;
@@ -159,7 +169,8 @@ class ant_model_bus;
     end
 
     // Write watchdog
-    if ((e.aw_offered || e.w_offered) && !e.aw && !e.w) wr_stall++;
+    if (!e.aw && !e.w && (e.aw_offered || e.w_offered || (ledger_full && !e.b && !deadline_runs)))
+      wr_stall++;
     else wr_stall = 0;
     if (wr_giveup && bursts.size() == 0 && !e.aw_offered) wr_giveup = 0;
     if (!wr_giveup && wr_stall >= wr_limit) begin

@@ -25,6 +25,9 @@ class ant_model;
   int unsigned frames_opened;
   ant_apb_write_t apb_q[$];
   int unsigned unpredictable_numbers[$];
+  ant_write_fate_e lost_writes[int unsigned];  // by frame number, until the frame closes
+  longint ev_cycle[18];  // last bus event of each kind
+  longint last_processed;  // number of the last frame ingress closed
   longint now;
   string path_dir;
   int unsigned path_frames;  // output frames so far, not cleared by a reset
@@ -47,6 +50,9 @@ class ant_model;
     frames_opened = 0;
     apb_q.delete();
     unpredictable_numbers.delete();
+    lost_writes.delete();
+    last_processed = -1;
+    for (int i = 0; i < ANT_EV_N; i++) ev_cycle[i] = -1;
     out_q.delete();
     ref_q.delete();
     aligned_q.delete();
@@ -69,6 +75,8 @@ class ant_model;
     cut.bus = bus;
     cut.frames_opened = frames_opened;
     cut.unpredictable_numbers = unpredictable_numbers;
+    cut.lost_writes = lost_writes;
+    cut.last_processed = last_processed;
     cut.now = now;
     cut.path_dir = "";
     cut.cnt = cnt;
@@ -124,11 +132,18 @@ class ant_model;
   function void bus_edge(ant_bus_edge_t e);
     bus.edge_seen(e);
     for (int i = 0; i < ANT_EV_N; i++) begin
-      if (bus.ev[i] != 0) count(i, bus.ev[i]);
+      if (bus.ev[i] != 0) begin
+        count(i, bus.ev[i]);
+        ev_cycle[i] = now;
+      end
       bus.ev[i] = 0;
     end
     if (!bus.limits_known)
       for (int i = ANT_EV_RD_WDOG; i <= ANT_EV_B_DEADLINE; i++) cnt_exact[i] = 0;
+    if (!bus.deadline_known) begin
+      cnt_exact[ANT_EV_WR_WDOG] = 0;
+      cnt_exact[ANT_EV_B_DEADLINE] = 0;
+    end
   endfunction
 
   // Windows add up and survive a reset, like the responder's.
@@ -166,6 +181,14 @@ class ant_model;
     else unpredictable_numbers.push_back(number);
     cnt_exact[ANT_EV_RD_ERR] = 0;
     cnt_exact[ANT_EV_WR_ERR] = 0;
+  endfunction
+
+  // Frame number keeps its output prediction but leaves its buffer invalid. The model decides a
+  // frame when ingress closes it, ahead of its bus traffic, so this returns 0 if that came first.
+  function bit buffer_lost(int unsigned number, ant_write_fate_e fate);
+    if (longint'(number) <= last_processed) return 0;
+    lost_writes[number] = fate;
+    return 1;
   endfunction
 
   // Number the next accepted frame will get.
@@ -229,6 +252,8 @@ class ant_model;
     bit use_ref;
     bit read_error = 0;
     bit unpredictable = 0;
+    ant_write_fate_e fate = WRITES_ALL;
+    bit lost = 0;
     int spatial_row;
     int error_line;
     int write_errors;
@@ -248,6 +273,13 @@ class ant_model;
       unpredictable = 1;
       unpredictable_numbers.delete(i);
       break;
+    end
+
+    last_processed = longint'(f.number);
+    if (lost_writes.exists(f.number)) begin
+      lost = 1;
+      fate = lost_writes[f.number];
+      lost_writes.delete(f.number);
     end
 
     if (keep_stages) aligned_q.push_back(f.copy());
@@ -292,10 +324,11 @@ class ant_model;
     r.unpredictable = unpredictable;
     write_errors = refm.write_errors(c, p);
     r.write_error = write_errors != 0;
+    r.fate = fate;
     count(ANT_EV_WR_ERR, write_errors);
 
     if (read_error) refm.valid[!p] = 0;
-    refm.store(c, p, o, !f.fault && write_errors == 0 && !read_error && !unpredictable);
+    refm.store(c, p, o, !f.fault && write_errors == 0 && !read_error && !unpredictable && !lost);
     count(ANT_EV_FRAME_DONE, 1);
     out_q.push_back(o);
     ref_q.push_back(r);

@@ -75,6 +75,13 @@ class ant_out_frame;
   bit unpredictable;
 endclass
 
+// WRITES OF A FRAME WHOSE BUFFER A GIVE-UP OR A MISSED DEADLINE LEAVES INVALID
+typedef enum int {
+  WRITES_ALL,  // every word written
+  WRITES_CUT,  // the words up to a give-up
+  WRITES_NONE  // discarded whole while a give-up was pending
+} ant_write_fate_e;
+
 // EXPECTED REFERENCE WRITE
 class ant_ref_frame;
   bit [31:0] base;
@@ -85,6 +92,7 @@ class ant_ref_frame;
   int unsigned number;
   bit unpredictable;
   bit write_error;
+  ant_write_fate_e fate;
 endclass
 
 // ALIGNED FRAME FROM INGRESS
