@@ -31,8 +31,9 @@ typedef struct {
 
 // AXI4 DRAM RESPONDER
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
-// and ready stalls, errors by address, a window in which it answers nothing, and reset with the
-// block. Every strobed write is kept with its cycle for the scoreboard.
+// and ready stalls, errors by address, a window in which it answers nothing, write responses held
+// back from a chosen burst on, and reset with the block. Every strobed write is kept with its
+// cycle for the scoreboard.
 class ant_axi_responder;
   virtual ant_axi_if vif;
   virtual ant_sys_if sys;
@@ -49,6 +50,7 @@ class ant_axi_responder;
   int r_gap_percent = 20;
   longint stop_from = -1;
   longint stop_until = -1;
+  longint b_hold_from = -1;  // AW count from which no B is sent, -1 for none
   ant_err_window_t rd_err[$];
   ant_err_window_t wr_err[$];
 
@@ -57,6 +59,7 @@ class ant_axi_responder;
     bit [31:0] addr;
     int len;
     longint due;
+    longint index;  // AW handshakes before this one
   } req_t;
   typedef struct {
     bit [255:0] data;
@@ -66,6 +69,7 @@ class ant_axi_responder;
   typedef struct {
     longint due;
     bit [1:0] resp;
+    longint index;
   } bresp_t;
   req_t rd_q[$];
   req_t aw_q[$];
@@ -88,6 +92,8 @@ class ant_axi_responder;
   longint w_orphans;  // W beats taken while no burst was owed any
 
   // STATISTICS
+  longint aw_total;  // AW handshakes since the start, resets included
+  longint b_last_cycle = -1;
   longint reads;
   longint writes;
   longint read_errors;
@@ -115,6 +121,23 @@ class ant_axi_responder;
   static function bit [1:0] lookup(ant_err_window_t w[$], bit [31:0] addr);
     foreach (w[i]) if (addr >= w[i].lo && addr <= w[i].hi) return w[i].resp;
     return 2'b00;
+  endfunction
+
+  // Bursts from AW number first on get no B until release_b(). Every burst is still accepted
+  // with its W beats, and the held responses leave in order once released.
+  function void hold_b(longint first);
+    b_hold_from = first;
+  endfunction
+
+  function void release_b();
+    b_hold_from = -1;
+  endfunction
+
+  function int b_held();
+    int n = 0;
+    if (b_hold_from < 0) return 0;
+    foreach (b_q[i]) if (b_q[i].index >= b_hold_from) n++;
+    return n;
   endfunction
 
   function bit stopped();
@@ -242,6 +265,7 @@ class ant_axi_responder;
       q.addr = vif.awaddr;
       q.len = int'(vif.awlen);
       q.due = now;
+      q.index = aw_total++;
       aw_q.push_back(q);
       k.cycle = now;
       k.addr = q.addr;
@@ -263,6 +287,7 @@ class ant_axi_responder;
     end
     if (vif.bvalid && vif.bready) begin
       if (trace) ant_log::info($sformatf("axi: B %0d", vif.bresp));
+      b_last_cycle = now;
       void'(b_q.pop_front());
     end
 
@@ -281,6 +306,7 @@ class ant_axi_responder;
         bresp_t b;
         b.due = now + rng.range(b_lat_min, b_lat_max);
         b.resp = aw_resp;
+        b.index = aw_q[0].index;
         if (aw_resp != 2'b00) write_errors++;
         b_q.push_back(b);
         void'(aw_q.pop_front());
@@ -315,7 +341,8 @@ class ant_axi_responder;
 
     // WRITE RESPONSES
     if (!(vif.bvalid && !vif.bready)) begin
-      if (!stop && b_q.size() > 0 && b_q[0].due <= now) begin
+      if (!stop && b_q.size() > 0 && b_q[0].due <= now &&
+          !(b_hold_from >= 0 && b_q[0].index >= b_hold_from)) begin
         vif.bvalid <= 1'b1;
         vif.bid <= '0;
         vif.bresp <= b_q[0].resp;
