@@ -424,6 +424,239 @@ class test_fault_recovery extends test_motion;
   endtask
 endclass
 
+// WRITE RESPONSES HELD BACK
+// From burst hold_line of frame hold_frame on, the DRAM takes every AW and W beat but sends no
+// B until the first output beat of frame release_frame has left. Which frames lose their writes
+// follows from the rule: the frame whose burst fills the 16-entry ledger gives up, a held frame
+// that sends its last W beat first misses its deadline, and every frame that starts while the
+// give-up is pending is discarded. The give-up ends within frame release_frame, so the next frame
+// writes in full and restarts, and the one after it runs with its reference again.
+class test_fault_b_hold extends test_motion;
+  localparam int LEDGER = 16;
+  localparam int PULSE_LAG = 4;
+  int hold_frame;
+  int hold_line;
+  int release_frame;
+  int frames;
+  int giveup_frame;
+  int deadline_frame;  // -1 when the ledger fills inside the held frame
+
+  // Ledger and event times at the bus, from the watcher
+  int outstanding;
+  longint full_cycle = -1;  // AW handshake that made the ledger full
+  longint last_w = -1;
+  longint irq_cycle = -1;
+  longint full_at_irq;
+  longint last_w_at_irq;
+  int outstanding_at_irq;
+  int aw_after_giveup;
+  bit released;
+
+  function new(ant_env e, int width, int height, int period, int lto, int fto, int line);
+    super.new(e);
+    cfg.width = width;
+    cfg.height = height;
+    cfg.expn = 1;
+    cfg.tnr_en = 1;
+    cfg.me_en = 1;
+    cfg.period = period;
+    cfg.derive();
+    cfg.lto = lto;
+    cfg.fto = fto;
+    cfg.pitch = 512 * rng.range(2, 4);
+    cfg.wr_wdog = 300;
+    cfg.deadline = 600;
+    hold_frame = 2;
+    hold_line = line;
+    release_frame = 5;
+    frames = 8;
+  endfunction
+
+  // A paced stream with every ready high, so that the only stall is the held responses.
+  virtual function void knobs();
+    env.sink.ready_percent = 100;
+    env.sink.stall_permille = 0;
+    env.sensor.gap_max = 0;
+    env.axi.aw_ready_percent = 100;
+    env.axi.w_ready_percent = 100;
+    env.axi.ar_ready_percent = 100;
+    env.axi.r_gap_percent = 0;
+    env.axi.lat_min = 20;
+    env.axi.lat_max = 40;
+    env.axi.b_lat_min = 5;
+    env.axi.b_lat_max = 30;
+  endfunction
+
+  task watch_bus();
+    longint c;
+    forever begin
+      @(posedge env.sys.clk);
+      c = env.now();
+      if (env.axi_vif.awvalid && env.axi_vif.awready) begin
+        outstanding++;
+        if (irq_cycle >= 0 && !released) aw_after_giveup++;
+      end
+      if (env.axi_vif.bvalid && env.axi_vif.bready) outstanding--;
+      if (outstanding < LEDGER) full_cycle = -1;
+      else if (full_cycle < 0) full_cycle = c;
+      if (env.axi_vif.wvalid && env.axi_vif.wready) last_w = c;
+      if (irq_cycle < 0 && env.apb_vif.irq) begin
+        irq_cycle = c;
+        full_at_irq = full_cycle;
+        last_w_at_irq = last_w;
+        outstanding_at_irq = outstanding;
+      end
+    end
+  endtask
+
+  task wait_started(int number, string what);
+    longint t0 = env.now();
+    while (env.sink.frames_started <= number && env.now() - t0 < 200000) env.wait_cycles(1);
+    if (env.sink.frames_started <= number)
+      ant_log::error($sformatf("%s: frame %0d did not start within 200000 cycles", what, number));
+  endtask
+
+  task expect_ref_valid(bit [1:0] expected, string when);
+    bit [31:0] v;
+    env.apb.read(ANT_REG_STATUS, v);
+    if (v[3:2] != expected)
+      ant_log::error($sformatf("%s: REF_VALID {B, A} %02b, expected %02b", when, v[3:2], expected));
+  endtask
+
+  function bit restarts(int n);
+    return n == 0 || (n > hold_frame && n <= release_frame + 1);
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame f;
+    ant_frame_result_t r;
+    int unsigned counts[ANT_EV_N];
+    int per_line = (int'(cfg.width) / 16 + ANT_AXI_MAX_BURST - 1) / ANT_AXI_MAX_BURST;
+    int held = (int'(cfg.height) - hold_line) * per_line;
+    longint start;
+    longint blocked_from;
+    longint model_cycle;
+    bit [1:0] giveup_valid;
+
+    deadline_frame = held < LEDGER ? hold_frame : -1;
+    giveup_frame = held < LEDGER ? hold_frame + 1 : hold_frame;
+    setup();
+    env.apb.write(ANT_REG_IRQ_ENABLE, 32'(1) << ANT_EV_WR_WDOG);
+    scene = shift_scene(32'hb401d, '{4, -2, -6, 2, 8, 0, -2, -4, 6, 6, -8, 2, 2, -2, 0, 4});
+    ant_log::info($sformatf("responses held from frame %0d line %0d: %s", hold_frame, hold_line,
+                            cfg.describe()));
+
+    // FRAMES THAT LOSE THEIR WRITES
+    if (deadline_frame >= 0 && !env.model.buffer_lost(deadline_frame, WRITES_ALL))
+      ant_log::error("the model closed the deadline frame before it was told");
+    if (!env.model.buffer_lost(giveup_frame, WRITES_CUT))
+      ant_log::error("the model closed the give-up frame before it was told");
+    for (int n = giveup_frame + 1; n <= release_frame; n++)
+    if (!env.model.buffer_lost(n, WRITES_NONE))
+      ant_log::error($sformatf("the model closed frame %0d before it was told", n));
+
+    env.axi.hold_b(longint'((hold_frame * int'(cfg.height) + hold_line) * per_line));
+    fork
+      watch_bus();
+    join_none
+    for (int n = 0; n < frames; n++) begin
+      f = frame(0, 0);
+      f.gap_max = 0;
+      f.vblank = f.min_vblank();
+      send(f);
+    end
+
+    // GIVE-UP OF THE FRAME THAT FILLS THE LEDGER
+    // With no B, no deadline and every ready high, the only cycles that restart the count after
+    // the ledger fills are W handshakes, and irq rises one cycle after the event pulse. The
+    // specification does not fix how many cycles the pulse may lag the last blocked cycle, so up
+    // to PULSE_LAG are allowed.
+    start = env.now();
+    while (irq_cycle < 0 && env.now() - start < 200000) env.wait_cycles(1);
+    if (irq_cycle < 0) begin
+      ant_log::error("no EV_WR_WDOG within 200000 cycles of the start");
+    end else begin
+      blocked_from = (last_w_at_irq > full_at_irq ? last_w_at_irq : full_at_irq) + 1;
+      model_cycle = env.model.ev_cycle[ANT_EV_WR_WDOG];
+      ant_log::info($sformatf("EV_WR_WDOG seen in cycle %0d, %0d cycles after the ledger filled in cycle %0d, last W beat in cycle %0d, model event in cycle %0d",
+                              irq_cycle, irq_cycle - full_at_irq, full_at_irq, last_w_at_irq,
+                              model_cycle));
+      if (full_at_irq < 0 || outstanding_at_irq != LEDGER)
+        ant_log::error($sformatf("EV_WR_WDOG with %0d bursts waiting for B, expected a full ledger of %0d",
+                                 outstanding_at_irq, LEDGER));
+      else if (irq_cycle < blocked_from + longint'(cfg.wr_wdog) ||
+               irq_cycle > blocked_from + longint'(cfg.wr_wdog) + PULSE_LAG)
+        ant_log::error($sformatf("EV_WR_WDOG seen %0d cycles after the path blocked, expected %0d to %0d",
+                                 irq_cycle - blocked_from, cfg.wr_wdog, cfg.wr_wdog + PULSE_LAG));
+      if (model_cycle < 0 || irq_cycle - model_cycle < 1 || irq_cycle - model_cycle > PULSE_LAG + 1)
+        ant_log::error($sformatf("EV_WR_WDOG seen in cycle %0d, the model counted it in cycle %0d",
+                                 irq_cycle, model_cycle));
+      if (env.sink.frames_started != giveup_frame + 1)
+        ant_log::error($sformatf("EV_WR_WDOG with %0d output frames started, expected it inside frame %0d",
+                                 env.sink.frames_started, giveup_frame));
+    end
+    giveup_valid = giveup_frame % 2 == 0 ? 2'b10 : 2'b01;
+    if (deadline_frame >= 0) giveup_valid = 2'b00;
+    expect_ref_valid(giveup_valid, "after the give-up");
+
+    // FRAMES WHILE THE RESPONSES ARE HELD
+    wait_started(release_frame, "responses held");
+    env.wait_cycles(4 * cfg.line_period());
+    expect_ref_valid(2'b00, "responses held");
+    if (env.axi.b_held() != LEDGER)
+      ant_log::error($sformatf("%0d responses held, expected the full ledger of %0d",
+                               env.axi.b_held(), LEDGER));
+    if (aw_after_giveup != 0)
+      ant_log::error($sformatf("%0d AW handshakes after the give-up with every response held",
+                               aw_after_giveup));
+
+    // RELEASE
+    released = 1;
+    env.axi.release_b();
+    start = env.now();
+    while (env.axi.b_q.size() != 0 && env.now() - start < 2000) env.wait_cycles(1);
+    if (env.axi.b_q.size() != 0)
+      ant_log::error($sformatf("%0d held responses not taken within 2000 cycles of the release",
+                               env.axi.b_q.size()));
+    if (env.sink.frames_started != release_frame + 1)
+      ant_log::error($sformatf("held responses taken by cycle %0d with %0d output frames started, expected %0d",
+                               env.now(), env.sink.frames_started, release_frame + 1));
+    ant_log::info($sformatf("held responses released in cycle %0d, the last taken in cycle %0d",
+                            start, env.axi.b_last_cycle));
+    wait_started(frames - 1, "after the release");
+    env.drain();
+
+    // EVERY FRAME
+    for (int n = 0; n < frames; n++) begin
+      if (!env.sb.result_of(env.sb.epoch, n, r)) begin
+        ant_log::error($sformatf("frame %0d never closed", n));
+        continue;
+      end
+      if (r.restarted != restarts(n))
+        ant_log::error($sformatf("frame %0d restarted %0d, expected %0d", n, r.restarted, restarts(n)));
+      if (!r.whole || r.errors != 0 || r.unpredictable)
+        ant_log::error($sformatf("frame %0d did not match", n));
+    end
+
+    // EVENTS AND BUFFERS AT THE END
+    env.read_counters(counts);
+    if (counts[ANT_EV_WR_WDOG] != 1)
+      ant_log::error($sformatf("WR_WDOG counted %0d times, expected once", counts[ANT_EV_WR_WDOG]));
+    if (counts[ANT_EV_B_DEADLINE] != (deadline_frame >= 0 ? 1 : 0))
+      ant_log::error($sformatf("B_DEADLINE counted %0d times, expected %0d", counts[ANT_EV_B_DEADLINE],
+                               deadline_frame >= 0 ? 1 : 0));
+    if (counts[ANT_EV_REF_RESTART] != release_frame - hold_frame + 2)
+      ant_log::error($sformatf("REF_RESTART counted %0d times, expected %0d",
+                               counts[ANT_EV_REF_RESTART], release_frame - hold_frame + 2));
+    if (counts[ANT_EV_FRAME_DONE] != frames)
+      ant_log::error($sformatf("FRAME_DONE counted %0d times, expected %0d", counts[ANT_EV_FRAME_DONE],
+                               frames));
+    for (int ev = ANT_EV_RD_ERR; ev <= ANT_EV_RD_WDOG; ev++)
+    if (counts[ev] != 0) ant_log::error($sformatf("event %0d counted %0d times", ev, counts[ev]));
+    expect_ref_valid(2'b11, "at the end");
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_fault(string name, ant_env env);
   case (name)
@@ -433,6 +666,14 @@ function automatic ant_test make_test_fault(string name, ant_env env);
     end
     "fault_decerr_me_row": begin
       test_fault_me_row t = new(env, ANT_AXI_RESP_DECERR, 1, 40);
+      return t;
+    end
+    "fault_b_hold_mid_frame": begin
+      test_fault_b_hold t = new(env, 512, 64, 150, 225, 600, 0);
+      return t;
+    end
+    "fault_b_hold_frame_end": begin
+      test_fault_b_hold t = new(env, 64, 32, 40, 60, 160, 17);
       return t;
     end
     "fault_recovery": begin

@@ -570,11 +570,13 @@ class ant_scoreboard;
     end
   endfunction
 
+  // A frame cut by a give-up may miss any word, and a frame discarded whole must write none.
   function void check_ref(ant_ref_frame r, longint now);
     longint from = frame_end.exists(r.number - 1) ? frame_end[r.number-1] : epoch_start;
     longint upto = frame_end.exists(r.number + 1) ? frame_end[r.number+1] + 1 : now;
     int bad = 0;
     int missing = 0;
+    int written = 0;
     ant_wr_rec rec;
     bit [31:0] addr;
     if (r.unpredictable) return;
@@ -583,6 +585,14 @@ class ant_scoreboard;
         addr = r.base + 32'(y) * 32'(r.pitch) + 32'(32 * w);
         if (r.write_error && in_write_error(addr)) continue;
         rec = axi.written(addr, from, upto);
+        if (rec != null) written++;
+        if (r.fate == WRITES_NONE) begin
+          if (rec != null && written <= 3)
+            ant_log::error($sformatf("reference frame %0d line %0d word %0d at %08h written in cycle %0d, the frame was to be discarded",
+                                     r.number, y, w, addr, rec.cycle));
+          continue;
+        end
+        if (rec == null && r.fate == WRITES_CUT) continue;
         words_checked++;
         if (rec == null) begin
           missing++;
@@ -599,6 +609,13 @@ class ant_scoreboard;
       end
     end
     ref_frames_checked++;
+    if (r.fate == WRITES_CUT)
+      ant_log::info($sformatf("scoreboard: reference frame %0d cut by a give-up: %0d of %0d words written",
+                              r.number, written, r.height * (r.width / 16)));
+    if (r.fate == WRITES_NONE && written != 0) begin
+      ref_errors++;
+      ant_log::error($sformatf("reference frame %0d: %0d words written", r.number, written));
+    end
     if (bad + missing != 0) begin
       ref_errors++;
       ant_log::error($sformatf("reference frame %0d: %0d words wrong, %0d missing", r.number, bad,
