@@ -19,7 +19,8 @@ FORMAL_TASKS := \
 	tnr_cap_cover:formal/tnr/ant_tnr_cap.sby:cap_cover \
 	ref_cover:formal/ref/ant_ref_fill.sby:cover \
 	ref_giveup:formal/ref/ant_ref_fill.sby:giveup \
-	ref_count:formal/ref/ant_ref_fill.sby:count
+	ref_count:formal/ref/ant_ref_fill.sby:count \
+	ref_wdog:formal/ref/ant_ref_wr.sby:wdog
 
 .PHONY: formal
 
