@@ -42,6 +42,8 @@ module ant_ref_checker (
     input logic [ 11:0] ctx_width_q,
     input logic [ 11:0] ctx_height_q,
     input logic [ 15:0] ctx_pitch_q,
+    input logic [ 31:0] ctx_base_wr_q,
+    input logic [ 15:0] ctx_wr_wdog_q,
     input logic [  4:0] rd_ledger_count,
     input logic         fill_start,
     input logic         fill_ev_err,
@@ -50,6 +52,7 @@ module ant_ref_checker (
     input logic [  4:0] wr_stale_q,
     input logic         wr_wdog_event,
     input logic         wr_giveup_q,
+    input logic         wr_deadline_event,
     input logic         fill_we,
     input logic         fill_we_next,
     input logic [  5:0] fill_slot_next,
@@ -110,6 +113,7 @@ module ant_ref_checker (
 
   // W BEATS PER ACCEPTED AW
   logic [7:0] aw_len_q                               [0:31];
+  logic [31:0] aw_addr_q                             [0:31];
   logic [5:0] aw_wr_q;
   logic [5:0] aw_rd_q;
   logic [7:0] w_beat_q;
@@ -125,6 +129,7 @@ module ant_ref_checker (
     end else begin
       if (aw_hs) begin
         aw_len_q[aw_wr_q[4:0]] <= m_axi_awlen;
+        aw_addr_q[aw_wr_q[4:0]] <= m_axi_awaddr;
         aw_wr_q <= aw_wr_q + 1'b1;
       end
       if (w_hs) begin
@@ -166,6 +171,64 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> rd_ledger_count < 5'd16);
   ap_wr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, wr_live_q} + {1'b0, wr_stale_q}) <= 6'd16);
+
+  // WRITE WATCHDOG
+  // The ledger is counted from AW and B handshakes. The frame's deadline runs from the cycle after
+  // the last W beat of its last burst, unless a give-up has started, to the B of that burst or the
+  // expiry, which the deadline event follows by one cycle.
+  logic [ 5:0] wr_out_q;
+  logic        wr_tail_q;
+  logic        wr_dl_q;
+  logic [ 5:0] wr_dl_left_q;
+  logic [16:0] wr_run_q;
+  logic [16:0] wr_ledger_run_q;
+  wire         b_hs = m_axi_bvalid && m_axi_bready;
+  wire  [ 7:0] wr_line_words = ctx_width_q[11:4];
+  wire  [31:0] wr_tail_addr = ctx_base_wr_q + {20'd0, ctx_height_q - 12'd1} * {16'd0, ctx_pitch_q}
+      + {19'd0, (wr_line_words - 8'd1) & 8'hF0, 5'd0};
+  wire         wr_tail_w = w_hs && m_axi_wlast && aw_pending && aw_addr_q[aw_rd_q[4:0]] == wr_tail_addr;
+  wire         wr_dl_start = wr_tail_q && !wr_giveup_q;
+  wire         wr_dl = (wr_dl_start || wr_dl_q) && !wr_deadline_event;
+  wire  [ 5:0] wr_dl_left = (wr_dl_start ? wr_out_q : wr_dl_left_q) - {5'd0, b_hs};
+
+  // Blocked cycles
+  wire         wr_moving = aw_hs || w_hs;
+  wire         wr_ledger_wait = !wr_moving && wr_out_q == 6'd16 && !b_hs && !wr_dl;
+  wire         wr_blocked = wr_ledger_wait || (!wr_moving && (m_axi_awvalid || m_axi_wvalid));
+  wire  [16:0] wr_run = wr_blocked ? wr_run_q + {16'd0, wr_run_q != 17'h1FFFF} : 17'd0;
+  wire  [16:0] wr_ledger_run = wr_ledger_wait ? wr_ledger_run_q + {16'd0, wr_ledger_run_q != 17'h1FFFF} : 17'd0;
+  wire  [16:0] wr_limit = (ctx_wr_wdog_q == 16'd0) ? 17'd1 : {1'b0, ctx_wr_wdog_q};
+  wire         wr_due = wr_blocked && wr_run >= wr_limit && !wr_giveup_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_out_q        <= '0;
+      wr_tail_q       <= 1'b0;
+      wr_dl_q         <= 1'b0;
+      wr_dl_left_q    <= '0;
+      wr_run_q        <= '0;
+      wr_ledger_run_q <= '0;
+    end else begin
+      wr_out_q        <= wr_out_q + {5'd0, aw_hs} - {5'd0, b_hs && wr_out_q != 6'd0};
+      wr_tail_q       <= wr_tail_w;
+      wr_dl_q         <= wr_dl && wr_dl_left != 6'd0;
+      wr_dl_left_q    <= wr_dl_left;
+      wr_run_q        <= wr_run;
+      wr_ledger_run_q <= wr_ledger_run;
+    end
+  end
+
+  ap_wr_ledger :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, wr_live_q} + {1'b0, wr_stale_q} == wr_out_q);
+  ap_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> wr_out_q != 6'd0);
+  ap_wr_ledger_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_ledger_wait && wr_ledger_run >= wr_limit && !wr_giveup_q |=> wr_wdog_event);
+  ap_wr_wdog_due :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_due |=> wr_wdog_event);
+  ap_wr_wdog_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_wdog_event |-> $past(wr_due));
 
   // REFERENCE READ ONLY WHILE VALID
   // A new AR needs a valid reference buffer for the reading frame, so after an error the
@@ -346,6 +409,8 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .ctx_width_q     (ctx_width_q),
     .ctx_height_q    (ctx_height_q),
     .ctx_pitch_q     (ctx_pitch_q),
+    .ctx_base_wr_q   (ctx_base_wr_q),
+    .ctx_wr_wdog_q   (ctx_wr_wdog_q),
     .rd_ledger_count (fill_rd_count),
     .fill_start      (ref_fill_start_q),
     .fill_ev_err     (fill_ev_err),
@@ -354,6 +419,7 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .wr_stale_q      (u_wr.wr_stale_q),
     .wr_wdog_event   (ref_wr_ev_wdog),
     .wr_giveup_q     (u_wr.wr_giveup_q),
+    .wr_deadline_event(ref_wr_ev_deadline),
     .fill_we         (fill_we),
     .fill_we_next    (fill_we_next),
     .fill_slot_next  (fill_slot_next),

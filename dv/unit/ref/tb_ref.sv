@@ -263,6 +263,8 @@ module tb_ref;
   bit hang_r = 0;
   bit hang_w = 0;
   bit hang_b = 0;
+  logic [31:0] hold_b_lo = 32'hFFFF_FFFF;  // B of a burst in this range, and all behind it, held
+  logic [31:0] hold_b_hi = 32'h0;
   bit hang_aw = 0;
   bit hang_w_only = 0;
   int lat_min = 100;
@@ -349,7 +351,8 @@ module tb_ref;
       if (bvalid && bready) begin
         bvalid <= 0;
         void'(b_q.pop_front());
-      end else if (!bvalid && !hang_b && b_q.size() > 0 && b_q[0].due <= cycle) begin
+      end else if (!bvalid && !hang_b && b_q.size() > 0 && b_q[0].due <= cycle
+          && !(b_q[0].addr >= hold_b_lo && b_q[0].addr <= hold_b_hi)) begin
         bvalid <= 1;
         bresp  <= b_q[0].resp;
       end
@@ -533,6 +536,110 @@ module tb_ref;
                wg_aw_due, dut.u_wr.wr_aw_go, dut.u_wr.wr_wdog_fire, dut.u_wr.wr_wdog_cnt_q);
   end
 
+  // WRITE BLOCK MONITOR
+  // Applies the blocked-cycle rule of the write watchdog to the bus. The ledger is counted from
+  // AW and B handshakes. A deadline runs from the cycle after the last W beat of the frame's last
+  // burst, unless a give-up is pending, up to and including the cycle of that burst's B (the B
+  // that empties the ledger as it stood when the deadline started) or of the expiry. Events reach ref_ev two cycles after their cause, so each cycle is judged two cycles
+  // late together with the events of the current cycle.
+  typedef struct {
+    bit moving;
+    bit offered;
+    bit b;
+    bit tail_w;
+    int out;
+    int limit;
+  } wb_sample_t;
+  wb_sample_t wb_hist[$];
+  logic [31:0] wb_aw_addr[$];
+  int wb_out = 0;
+  bit wb_tail_q = 0;
+  bit wb_dl = 0;
+  bit wb_pending = 0;
+  int wb_run = 0;
+  int wb_run_prev = 0;
+  int wb_dl_left = 0;
+  int wb_fires = 0;
+  int wb_ledger_fires = 0;
+  int wb_b_at_limit = 0;
+  int wb_checked = 0;
+  int aw_count = 0;
+  int aw_in_range = 0;  // AW handshakes with an address from aw_lo to aw_hi
+  logic [31:0] aw_lo = 32'hFFFF_FFFF;
+  logic [31:0] aw_hi = 32'h0;
+
+  function automatic logic [31:0] tail_addr();
+    int words;
+    words = int'(dut.ctx_width_q) / 16;
+    return dut.ctx_base_wr_q + 32'((int'(dut.ctx_height_q) - 1) * int'(dut.ctx_pitch_q))
+        + 32'(((words - 1) / 16) * 512);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_hist.delete();
+      wb_aw_addr.delete();
+      wb_out = 0;
+      wb_tail_q = 0;
+      wb_dl = 0;
+      wb_pending = 0;
+      wb_run = 0;
+    end else begin
+      wb_sample_t smp;
+      bit dl;
+      bit blocked;
+      bit fire;
+      smp.moving = (awvalid && awready) || (wvalid && wready);
+      smp.offered = awvalid || wvalid;
+      smp.b = bvalid && bready;
+      smp.out = wb_out;
+      smp.limit = (dut.ctx_wr_wdog_q == 0) ? 1 : int'(dut.ctx_wr_wdog_q);
+      smp.tail_w = 0;
+      if (awvalid && awready) begin
+        wb_aw_addr.push_back(awaddr);
+        aw_count++;
+        if (awaddr >= aw_lo && awaddr <= aw_hi) aw_in_range++;
+      end
+      if (wvalid && wready && wlast && wb_aw_addr.size() != 0) begin
+        logic [31:0] a;
+        a = wb_aw_addr.pop_front();
+        smp.tail_w = (a == tail_addr());
+      end
+      wb_out += int'(awvalid && awready) - int'(smp.b);
+      wb_hist.push_back(smp);
+
+      if (wb_hist.size() > 2) begin
+        smp = wb_hist.pop_front();
+        fire = ref_ev[3];
+        dl = wb_dl || (wb_tail_q && !wb_pending);
+        if (dl && !wb_dl) wb_dl_left = smp.out;
+        if (dl && smp.b) wb_dl_left--;
+        blocked = !smp.moving && (smp.offered || (smp.out == 16 && !smp.b && !dl));
+        wb_run = blocked ? wb_run + 1 : 0;
+        if (!smp.moving && !smp.offered && smp.out == 16 && smp.b && !dl && !wb_pending
+            && wb_run_prev == smp.limit - 1)
+          wb_b_at_limit++;
+        if (fire && !(blocked && wb_run >= smp.limit && !wb_pending))
+          fail($sformatf("EV_WR_WDOG after %0d blocked cycles, limit %0d, give-up pending %0b",
+                         wb_run, smp.limit, wb_pending));
+        if (!fire && blocked && wb_run >= smp.limit && !wb_pending)
+          fail($sformatf("write path blocked %0d cycles (ledger %0d) without EV_WR_WDOG", wb_run,
+                         smp.out));
+        if (fire) begin
+          wb_fires++;
+          if (smp.out == 16 && !smp.offered) wb_ledger_fires++;
+          wb_pending = 1;
+        end else if (wb_pending && smp.out == 0 && !smp.offered) begin
+          wb_pending = 0;
+        end
+        wb_dl = dl && wb_dl_left != 0 && !ref_ev[4];
+        wb_tail_q = smp.tail_w;
+        wb_run_prev = wb_run;
+        wb_checked++;
+      end
+    end
+  end
+
   // DECISION RACE MONITOR
   // Records whether a read abort fell in the cycle of a frame's decision.
   bit race_on = 0;
@@ -670,8 +777,11 @@ module tb_ref;
     me_rf_req_valid = 0;
   endtask
 
+  longint wr_wait_max = 0;  // longest wait of a beat other than SOF for ref_wr_ready
+
   task automatic write_line(int y, int par, bit fault);
     int beats;
+    longint t_wait;
     beats = cur_cfg.width / 4;
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) < 15) @(negedge clk);
@@ -696,7 +806,9 @@ module tb_ref;
       tnr_wr_sb[ANT_SB_PAR] = par[0];
       tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] = y[11:0];
       tnr_wr_sb[ANT_SB_FAULT] = fault && tnr_wr_sb[ANT_SB_EOF];
+      t_wait = cycle;
       wait_ready(wr_ready_w, "write ready");
+      if (!tnr_wr_sb[ANT_SB_SOF] && cycle - t_wait > wr_wait_max) wr_wait_max = cycle - t_wait;
       if (y == hold_line && b == hold_beat) begin
         $display("[%0d] held beat taken, write watchdog count %0d", cycle, dut.u_wr.wr_wdog_cnt_q);
         wg_trace_end = cycle + 6;
@@ -900,7 +1012,9 @@ module tb_ref;
     bit   use_ref;
     int   ev_before[6];
     int   seed;
+    bit   [3:0] wr_block_cases;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("wr_block=%b", wr_block_cases)) wr_block_cases = 4'b1111;
     void'($urandom(seed));
     c.width = 320;
     c.height = 48;
@@ -1150,6 +1264,183 @@ module tb_ref;
         expect_use("recovered after write watchdog in an AW decision", use_ref, 1);
       end
       if (hits == 0) fail("no write watchdog expiry in an AW decision");
+    end
+
+    // WRITE PATH BLOCKED BY A FULL LEDGER
+    // Frames of 64 lines of 320 pixels, two bursts a line, so the write buffer holds 24 lines.
+    begin
+      cfg_t cb;
+      cfg_t cm;
+      cb = c;
+      cb.width = 320;
+      cb.height = 64;
+      cb.pitch = 1024;
+      cb.wr_wdog = 300;
+      run_frame(c, cb, 0, use_ref);
+      run_frame(cb, cb, 0, use_ref);
+
+      // Mid-frame: B stops from line 10 on, so after 16 bursts no AW is decided. The frame sends
+      // no MC request and its watchdog is longer than the write buffer takes to fill, so the
+      // stream stops as well. While B stays
+      // withheld the next frame is discarded whole, and once the responses are back writing
+      // resumes with the frame after.
+      cm = cb;
+      cm.wr_wdog = 3000;
+      if (wr_block_cases[0]) begin
+        int aw_before;
+        int ledger_before;
+        int par;
+        run_frame(cb, cm, 0, use_ref);
+        ev_before = ev_count;
+        ledger_before = wb_ledger_fires;
+        wr_wait_max = 0;
+        par = frame_no % 2;
+        fork
+          begin
+            wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
+                  && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
+            hang_b = 1;
+          end
+        join_none
+        skip_mc = 1;
+        run_frame(cm, cm, 0, use_ref);
+        skip_mc = 0;
+        if (!hang_b) fail("full ledger: B never withheld");
+        repeat (20) @(negedge clk);
+        if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count on a full ledger mid-frame");
+        if (wb_ledger_fires - ledger_before != 1) fail("write watchdog not caused by a full ledger");
+        if (wr_wait_max == 0) fail("full ledger: the write stream never stopped");
+        if (wr_wait_max > cm.wr_wdog + 64)
+          fail($sformatf("write stream held %0d cycles, watchdog %0d", wr_wait_max, cm.wr_wdog));
+        if (ref_buf_valid[par]) fail("buffer valid after a full-ledger give-up");
+        $display("[%0d] full ledger mid-frame: EV_WR_WDOG, longest stream wait %0d cycles", cycle,
+                 wr_wait_max);
+
+        aw_before = aw_count;
+        run_frame(cm, cm, 0, use_ref);
+        expect_use("after a full-ledger give-up", use_ref, 0);
+        if (aw_count != aw_before) fail("AW issued in a frame that started in the give-up");
+        if (ev_count[3] - ev_before[3] != 1) fail("second EV_WR_WDOG while the give-up is pending");
+
+        hang_b = 0;
+        while (b_q.size() != 0 || aw_q.size() != 0 || dut.u_wr.wr_giveup_q) @(negedge clk);
+        aw_lo = (frame_no % 2) ? cm.base_b : cm.base_a;
+        aw_hi = aw_lo + 32'(cm.height * cm.pitch - 1);
+        aw_in_range = 0;
+        run_frame(cm, cb, 0, use_ref);
+        expect_use("first frame after the withheld responses", use_ref, 0);
+        run_frame(cb, cb, 0, use_ref);
+        expect_use("writing resumed after a full-ledger give-up", use_ref, 1);
+        if (aw_in_range != 2 * cm.height)
+          fail($sformatf("%0d bursts written after the give-up ended", aw_in_range));
+        aw_lo = 32'hFFFF_FFFF;
+        aw_hi = 32'h0;
+      end
+
+      // B released a few cycles before a full ledger's count expires. A B in the expiry cycle or
+      // earlier restarts the count and the frame completes with no event; one cycle later gives up.
+      if (wr_block_cases[1]) begin
+        int hits;
+        hits = 0;
+        for (int lead = 1; lead <= 3; lead++) begin
+          int b_before;
+          int fires_before;
+          b_before = wb_b_at_limit;
+          fires_before = wb_fires;
+          fork
+            begin
+              wait (tnr_wr_valid && tnr_wr_sb[ANT_SB_SOL]
+                    && tnr_wr_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W] == 12'd10);
+              hang_b = 1;
+              while (!(wb_out == 16 && !wvalid && !awvalid
+                       && dut.u_wr.wr_wdog_cnt_q == 16'(cb.wr_wdog - lead)))
+                @(negedge clk);
+              hang_b = 0;
+            end
+          join_none
+          run_frame(cb, cb, 0, use_ref);
+          wait (!hang_b);
+          repeat (1000) @(negedge clk);
+          hits += wb_b_at_limit - b_before;
+          $display("[%0d] B released %0d cycles before the limit: %0d watchdog events, %0d B in the expiry cycle",
+                   cycle, lead, wb_fires - fires_before, wb_b_at_limit - b_before);
+          run_frame(cb, cb, 0, use_ref);
+          expect_use(wb_fires == fires_before ? "after a B just in time" : "after a B too late",
+                     use_ref, wb_fires == fires_before);
+          run_frame(cb, cb, 0, use_ref);
+        end
+        if (hits == 0) fail("no B in the cycle a full ledger's count would expire");
+      end
+
+      // B withheld from a frame's tail. With 16 held the ledger fills with the frame's last AW, its
+      // deadline expires and the next frame meets 16 stale entries, so the watchdog fires exactly
+      // WR_WDOG cycles after the deadline. With 6 held the next frame writes 10 bursts first.
+      // Responses come fast, so only the held ones are outstanding at the deadline.
+      for (int variant = 0; variant < 2; variant++) begin
+        cfg_t cw;
+        int held;
+        int par;
+        int aw_before;
+        longint t_dl;
+        longint t_wdog;
+        if (!wr_block_cases[2+variant]) continue;
+        held = variant == 0 ? 16 : 6;
+        cw = cb;
+        cw.deadline = 200;
+        run_frame(cb, cw, 0, use_ref);
+        ev_before = ev_count;
+        lat_min = 30;
+        lat_max = 30;
+        par = frame_no % 2;
+        hold_b_lo = (par ? cw.base_b : cw.base_a) + 32'((cw.height - held / 2) * cw.pitch);
+        hold_b_hi = (par ? cw.base_b : cw.base_a) + 32'(cw.height * cw.pitch - 1);
+        t_dl = -1;
+        t_wdog = -1;
+        fork
+          begin
+            while (!ref_ev[4]) @(negedge clk);
+            t_dl = cycle;
+            if (wb_out != held)
+              fail($sformatf("%0d bursts outstanding at the deadline, %0d held", wb_out, held));
+            while (!ref_ev[3]) @(negedge clk);
+            t_wdog = cycle;
+          end
+        join_none
+        run_frame(cw, cw, 0, use_ref);
+        wr_wait_max = 0;
+        run_frame(cw, cw, 0, use_ref);
+        expect_use("frame after a deadline with held responses", use_ref, 0);
+        repeat (20) @(negedge clk);
+        if (t_dl < 0 || t_wdog < 0) fail("no B_DEADLINE or no WR_WDOG with the tail held");
+        else if (variant == 0 && t_wdog - t_dl != cw.wr_wdog)
+          fail($sformatf("EV_WR_WDOG %0d cycles after EV_B_DEADLINE, watchdog %0d", t_wdog - t_dl,
+                         cw.wr_wdog));
+        if (ev_count[3] - ev_before[3] != 1) fail("EV_WR_WDOG count with stale entries");
+        if (wr_wait_max > cw.wr_wdog + 64)
+          fail($sformatf("write stream held %0d cycles, watchdog %0d", wr_wait_max, cw.wr_wdog));
+        $display("[%0d] %0d responses held: EV_WR_WDOG %0d cycles after EV_B_DEADLINE, longest stream wait %0d",
+                 cycle, held, t_wdog - t_dl, wr_wait_max);
+
+        aw_before = aw_count;
+        run_frame(cw, cb, 0, use_ref);
+        expect_use("second frame with stale entries", use_ref, 0);
+        if (aw_count != aw_before) fail("AW issued in a frame that started in the give-up");
+        hold_b_lo = 32'hFFFF_FFFF;
+        hold_b_hi = 32'h0;
+        lat_min = 100;
+        lat_max = 400;
+        while (b_q.size() != 0 || aw_q.size() != 0 || dut.u_wr.wr_giveup_q) @(negedge clk);
+        run_frame(cb, cb, 0, use_ref);
+        expect_use("first frame after the stale responses", use_ref, 0);
+        run_frame(cb, cb, 0, use_ref);
+        expect_use("writing resumed after stale entries", use_ref, 1);
+        settle_and_check((frame_no - 1) % 2, cb);
+      end
+
+      run_frame(cb, c, 0, use_ref);
+      run_frame(c, c, 0, use_ref);
+      run_frame(c, c, 0, use_ref);
+      expect_use("back to the narrow frames", use_ref, 1);
     end
 
     // Read watchdog: R stops in the middle of a fill, then recovers.
