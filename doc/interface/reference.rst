@@ -146,9 +146,9 @@ The write path is blocked in a cycle with no AW or W handshake in which either
 - AWVALID or WVALID is high, or
 - the write ledger is full, no B arrives and no deadline runs.
 
-A deadline runs from the cycle after a frame's last W beat up to and including the cycle in which its last B arrives or its deadline passes. Any other cycle starts the count again. The second case bounds every wait for a write response outside a deadline: a frame whose bursts cannot enter the ledger gives up after WR_WDOG cycles, so its stream keeps flowing, the output runs on and its decision, and the next frame's, are not held. While the subordinate withholds B, the give-up stays pending and each frame that starts is discarded whole on the write path, so the next frames run with a restarted reference. Once the withheld responses arrive they are discarded, the give-up ends and writing resumes with the next frame that starts.
+With the frame's last W beat in cycle w, its last B is in time up to and including cycle w + B_DEADLINE + 1, and the deadline passes at the end of that cycle without it (B_DEADLINE 0 acts as 1). A deadline runs from cycle w+1 up to and including the cycle in which the last B arrives or the deadline passes. A frame given up or discarded whole runs none. Any other cycle starts the count again. The second case bounds every wait for a write response outside a deadline: a frame whose bursts cannot enter the ledger gives up after WR_WDOG cycles, so its stream keeps flowing, the output runs on and its decision, and the next frame's, are not held. While the subordinate withholds B, the give-up stays pending and each frame that starts is discarded whole on the write path, so the next frames run with a restarted reference. Once the withheld responses arrive they are discarded, the give-up ends and writing resumes with the next frame that starts.
 
-A read error or a watchdog expiry takes effect in its own cycle. We decide no read in that cycle, so no AR follows an error beat or appears during a give-up, not even one that would have been decided in the same cycle.
+Each event of the table pulses on ``ref_ev`` two cycles after the cycle that raises it, which is the cycle of the error beat or the B, or the cycle in which a watchdog's count or the deadline reaches its limit. A read error or a watchdog expiry takes effect in its own cycle. We decide no read in that cycle, so no AR follows an error beat or appears during a give-up, not even one that would have been decided in the same cycle.
 
 A response that belongs to an abandoned fill or to a frame past its deadline or give-up is accepted and discarded without an event, whatever its RESP. The read and write ledgers are in order, so we know for every beat which case applies. A discarded R beat never reaches the band or ``ref_fill_*``.
 

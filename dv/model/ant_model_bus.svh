@@ -31,7 +31,6 @@ class ant_model_bus;
   int unsigned ev[18];
   bit limits_set;
   bit limits_known;  // 0 once two open frames disagree on a limit
-  bit deadline_known;  // 0 once a frame's last W beat came during a give-up
 
   frame_t frames[$];
   int rd_limit;
@@ -59,7 +58,6 @@ class ant_model_bus;
     for (int i = 0; i < 18; i++) ev[i] = 0;
     limits_set = 0;
     limits_known = 1;
-    deadline_known = 1;
     frames.delete();
     rd_limit = 4096;
     wr_limit = 4096;
@@ -140,11 +138,10 @@ class ant_model_bus;
       end
       bursts.push_back(n);
     end
-    // The specification does not say whether a frame whose last burst was accepted before its
-    // give-up still runs a deadline. The model starts none and stops claiming exact counts.
+    // A given-up frame completes without a deadline, even when its last burst was accepted
+    // before the give-up.
     if (e.w && e.w_last && w_burst < bursts.size()) begin
       bursts[w_burst].w_done = 1;
-      if (bursts[w_burst].frame_last && wr_giveup) deadline_known = 0;
       if (bursts[w_burst].frame_last && !wr_giveup) begin
         b_waiting = 1;
         b_from = 0;
@@ -159,9 +156,9 @@ class ant_model_bus;
       if (head.frame_last) b_waiting = 0;
     end
 
-    // Deadline counted from the frame's last W beat
+    // A last B is in time up to cycle w + B_DEADLINE + 1 after the last W beat in cycle w
     if (b_waiting) begin
-      if (b_from >= deadline) begin
+      if (b_from >= (deadline == 0 ? 1 : deadline) + 1) begin
         ev[ANT_EV_B_DEADLINE]++;
         b_waiting = 0;
       end

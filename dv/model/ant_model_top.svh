@@ -140,10 +140,6 @@ class ant_model;
     end
     if (!bus.limits_known)
       for (int i = ANT_EV_RD_WDOG; i <= ANT_EV_B_DEADLINE; i++) cnt_exact[i] = 0;
-    if (!bus.deadline_known) begin
-      cnt_exact[ANT_EV_WR_WDOG] = 0;
-      cnt_exact[ANT_EV_B_DEADLINE] = 0;
-    end
   endfunction
 
   // Windows add up and survive a reset, like the responder's.

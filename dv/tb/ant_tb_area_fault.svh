@@ -433,7 +433,9 @@ endclass
 // writes in full and restarts, and the one after it runs with its reference again.
 class test_fault_b_hold extends test_motion;
   localparam int LEDGER = 16;
-  localparam int PULSE_LAG = 4;
+  // The event pulses two cycles after the WR_WDOG-th blocked cycle and irq follows the pulse
+  // by one, so irq rises WR_WDOG + 2 cycles after the first blocked cycle.
+  localparam int IRQ_LAG = 2;
   int hold_frame;
   int hold_line;
   int release_frame;
@@ -568,9 +570,7 @@ class test_fault_b_hold extends test_motion;
 
     // GIVE-UP OF THE FRAME THAT FILLS THE LEDGER
     // With no B, no deadline and every ready high, the only cycles that restart the count after
-    // the ledger fills are W handshakes, and irq rises one cycle after the event pulse. The
-    // specification does not fix how many cycles the pulse may lag the last blocked cycle, so up
-    // to PULSE_LAG are allowed.
+    // the ledger fills are W handshakes.
     start = env.now();
     while (irq_cycle < 0 && env.now() - start < 200000) env.wait_cycles(1);
     if (irq_cycle < 0) begin
@@ -584,11 +584,10 @@ class test_fault_b_hold extends test_motion;
       if (full_at_irq < 0 || outstanding_at_irq != LEDGER)
         ant_log::error($sformatf("EV_WR_WDOG with %0d bursts waiting for B, expected a full ledger of %0d",
                                  outstanding_at_irq, LEDGER));
-      else if (irq_cycle < blocked_from + longint'(cfg.wr_wdog) ||
-               irq_cycle > blocked_from + longint'(cfg.wr_wdog) + PULSE_LAG)
-        ant_log::error($sformatf("EV_WR_WDOG seen %0d cycles after the path blocked, expected %0d to %0d",
-                                 irq_cycle - blocked_from, cfg.wr_wdog, cfg.wr_wdog + PULSE_LAG));
-      if (model_cycle < 0 || irq_cycle - model_cycle < 1 || irq_cycle - model_cycle > PULSE_LAG + 1)
+      else if (irq_cycle != blocked_from + longint'(cfg.wr_wdog) + IRQ_LAG)
+        ant_log::error($sformatf("EV_WR_WDOG seen %0d cycles after the path blocked, expected %0d",
+                                 irq_cycle - blocked_from, cfg.wr_wdog + IRQ_LAG));
+      if (model_cycle < 0 || irq_cycle - model_cycle != IRQ_LAG + 1)
         ant_log::error($sformatf("EV_WR_WDOG seen in cycle %0d, the model counted it in cycle %0d",
                                  irq_cycle, model_cycle));
       if (env.sink.frames_started != giveup_frame + 1)
