@@ -194,3 +194,8 @@ These faults were found by tests and proofs after the RTL was written. They were
      - high
      - ``ant_ref`` sends one stop beat on the fill stream, and ``ant_me`` gives the rows that miss a line zero vectors.
      - ``unit_me``, ``unit_ref``
+   * - TR4
+     - The subordinate accepts AW and W but withholds every B. With 16 bursts in the write ledger no AW is decided, the write buffer fills and the output stops with no event. After a missed deadline, stale entries take the ledger's slots, so the next frame's last W beat is never sent and the decision after it never comes.
+     - high
+     - A full ledger with no B outside a deadline counts toward the write watchdog, and a given-up frame completes without a deadline.
+     - ``fault_b_hold_mid_frame``, ``fault_b_hold_frame_end``, ``unit_ref``, formal ``ref_wdog``, checker ``ap_wr_ledger_bound``

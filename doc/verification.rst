@@ -324,6 +324,12 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - fault_recovery
      - ME_EN, GHOST_EN and DPCD_EN on, a texture moving by up to 8 pixels a frame, W = 256 on odd seeds and 512 on even ones, H drawn from 32 and 48, watchdogs at 800 cycles and a B deadline of 1,500. Every fault below once, in random order, each in its own frame followed by a clean one: a flagged, short, long, unterminated (followed on the wire by a line of another exposure, so that the port sees it end), lost and extra line, a line of index 3, the frame start of exposure 0, 1 and 2 lost, a pause past FRAME_TIMEOUT, a runt frame with normal blanking and one followed at once by the next frame start, a reset in mid-frame, SLVERR and DECERR on one fill word and on one written word, and the DRAM stopped for the read watchdog (while reads are owed), the write watchdog (while AWVALID or WVALID is high) and the B deadline (from the W beat of the frame's last word, with B latency 150 to 250 cycles). A stopped frame is unpredictable in the model. ``+WIDTH=n`` and ``+DPCD_EN=0`` change W and the detector for exploration
      - For each fault the counter of its event moves (RD_ERR by exactly one, and for the three stops the model's count), the block's counts of RD_WDOG, WR_WDOG and B_DEADLINE move by exactly the model's in every episode but the reset, and the first frame accepted after the fault frame closes whole, matches the model and restarts. It keeps its reference after a lost exposure-0 frame start, and either is accepted after an extra line or a line of index 3
+   * - fault_b_hold_mid_frame
+     - ME_EN and TNR_EN on, one exposure, W = 512, H = 64, line period 150, REF_WR_WDOG 300, REF_B_DEADLINE 600, the pitch 1024, 1536 or 2048 bytes by seed. From frame 2's first burst the subordinate accepts every AW and W and withholds every B, and releases them four line periods into frame 5. Eight frames
+     - EV_WR_WDOG with exactly 16 bursts awaiting B, its irq WR_WDOG + 2 cycles after the first blocked cycle and 3 after the model's count, no AW after the give-up, frame 2 cut and frames 3 to 5 discarded whole (model hook ``buffer_lost``), every frame whole and matching the model, restarts on frames 3 to 6 only, every held B taken after the release, REF_VALID at each step, every counter against the model
+   * - fault_b_hold_frame_end
+     - As above with W = 64, H = 32 and a line period of 40, B withheld from frame 2's line 17, so frame 2 misses its deadline with 15 bursts owed and frame 3 meets their stale entries
+     - As above, with EV_B_DEADLINE once, frame 3 cut after one burst and frames 4 and 5 discarded whole
    * - dpc_edge_pairs
      - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
      - The model's correction changes every defect pixel of every frame, EV_DPC_DYNAMIC above zero, EV_DPC_STATIC zero

@@ -25,7 +25,7 @@ This tree is not yet release 1.0, because `make pnr`, which a release must pass,
 - HDR merge with weights from a shot-plus-read noise model per exposure and gain, a saturation-aware roll-off, a clip floor, a ghost test that falls back to one exposure, reciprocals by table plus one Newton step, and 0 to 2 output fraction bits.
 - Tile motion search over +/-16 pixels: coarse search on 4x-binned green luma, refine at full resolution through the reference band, even vectors, and a zero-vector margin that grows with the SAD so noise does not move a static scene.
 - Motion-compensated temporal blend driven by noise-normalized differences with a recursion cap, and an edge-preserving same-color spatial fallback on occlusion or without a valid reference, which leaves out neighbours beyond a programmable number of sigmas and normalizes by a table-plus-Newton reciprocal.
-- Reference frames in DRAM as 16-bit companded raw in two ping-pong buffers, with SLVERR, DECERR, watchdogs and a write-response deadline handled by invalidating the reference. At most 16 reads in flight.
+- Reference frames in DRAM as 16-bit companded raw in two ping-pong buffers, with SLVERR, DECERR, watchdogs and a write-response deadline handled by invalidating the reference. A subordinate that withholds write responses with 16 bursts in flight trips the write watchdog, so the output runs on with a restarted reference. At most 16 reads in flight.
 - APB registers with a commit bit so that a register set takes effect together, shadow banks by frame parity, double-banked tables, saturating error counters and one level interrupt.
 
 ## Layout
@@ -221,7 +221,7 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | `ant_mrg_expo` | one of the twelve exposure paths of `ant_mrg`, with its reciprocal | 18,397 | +220.1 ps | +61.5 ps | +872.3 ps | +50.0 ps | 0, 0 | 2,329 um^2, 41% | 51 min |
 | `ant_ref_mc` | the motion-compensated read port of `ant_ref` | 6,553 | +85.3 ps | +32.0 ps | +748.5 ps | +30.7 ps | 0, 0 | 759 um^2, 42% | 48 min |
 | `ant_dpc_map` | the static defect map of `ant_dpc` with its 64 macros | 4,764 | +349.9 ps | +59.1 ps | +1,104.6 ps | +8.3 ps | 0, 0 | 5,796 um^2, 41% | 75 min |
-| `ant_ref_wr` | the reference write path of `ant_ref`, with the 16 macros of its two-line write buffer | 10,695 | +412.9 ps | +52.5 ps | +827.7 ps | +20.8 ps | 0, 0 | 6,165 um^2, 42% | 183 min (1) |
+| `ant_ref_wr` | the reference write path of `ant_ref`, with the 16 macros of its two-line write buffer, with the full-ledger term of the write watchdog | 10,449 | +362.1 ps | +58.5 ps | +823.0 ps | +23.6 ps | 0, 0 | 6,160 um^2, 42% | 66 min |
 | `ant_mrg_setup` | the frame set-up of `ant_mrg`, at 35% utilization for its 3,602 pins (`syn/blocks/mrg_setup.mk`) | 22,540 | +48.4 ps | +47.4 ps | +951.6 ps | +28.0 ps | 0, 0 | 3,081 um^2, 38% | 170 min (1) |
 | `ant_dpc_rank` | one of the twelve rank tests of `ant_dpc`, as a block (`make pnr-block-dpc_rank`) | 3,242 | +439.2 ps | +31.7 ps | +978.2 ps | +28.9 ps | 0, 0 | 463 um^2, 42% | 19 min |
 | `ant_dpc_lane` | one of the three line-buffer lanes of `ant_dpc`, with its 36 macros | 13,356 | +501.1 ps | +67.3 ps | +982.4 ps | +26.7 ps | 0, 0 | 14,691 um^2, 42% | 135 min (1) |
@@ -232,7 +232,7 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | `ant_reset_sync` | the reset synchronizer of `ant_top`, at 5% utilization for a core that holds its two flops (`syn/blocks/reset_sync.mk`) | 5 | +1,210.8 ps | +73.2 ps | +1,307.5 ps | +33.9 ps | 0, 0 | 2 um^2, 13% | 3 min |
 | `ant_me_pick9` | the best-of-nine pick of `ant_me`, at the coarse search's SAD width of 20 bits (the refine's copy has 23) | 2,088 | +807.8 ps | +30.0 ps | +1,138.9 ps | +33.7 ps | 0, 0 | 361 um^2, 45% | 13 min |
 
-(1) The sum of the flow's steps. The runs of `ant_ref_wr`, `ant_mrg_setup`, `ant_dpc_lane` and `ant_me_refine_group` were stopped during detailed routing, the first to free memory and the others by the kernel when the host ran out of it (`ant_me_refine_group` twice), and the flow was then started again on the same copy of the tree, so that it took up from its global routing result. Detailed routing then took 164, 131, 98 and 41 minutes on a host shared with other layouts and builds. The first run of `ant_mrg_setup`, at the default utilization of 40%, stopped in I/O placement because its 3,602 pins need a die perimeter of 345.8 um and 40% gives 344.4 um.
+(1) The sum of the flow's steps. The runs of `ant_mrg_setup`, `ant_dpc_lane` and `ant_me_refine_group` were stopped during detailed routing by the kernel when the host ran out of memory (`ant_me_refine_group` twice), and the flow was then started again on the same copy of the tree, so that it took up from its global routing result. Detailed routing then took 131, 98 and 41 minutes on a host shared with other layouts and builds. The first run of `ant_mrg_setup`, at the default utilization of 40%, stopped in I/O placement because its 3,602 pins need a die perimeter of 345.8 um and 40% gives 344.4 um.
 
 The `ant_csr` layout is of the tree before the reset value of DPC_CTRL changed from 256 to 640, which is the only difference in that unit's RTL. Every other row is of RTL identical to the final tree's.
 
@@ -350,7 +350,7 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc`, `ant_tnr` and `ant_me` pass top-level tests and the reset check. Those of `ant_ref` (212,227 cells) and `ant_mrg` (332,333 cells) have not been simulated, for lack of time on the shared host, not of memory. The whole-design netlist has not been simulated, because its Verilator build is estimated at about 25 GB and every machine here has 24 GB.
 - Block-level hold at input ports: slices that no parent places, such as `ant_dpc_lane`, still take their minimum input delay against the ideal clock edge, which cost `ant_dpc_lane` 3,109 hold buffers in clock tree synthesis but no failure.
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
-- Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, except in the frame a give-up cuts.
+- Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, and in a frame that a give-up cuts every word written must match while missing words are allowed.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
 - CI takes 2,311 s for both blocks, past the half hour it aims at. The proofs cannot finish before 1,445 s, because `ref_valid` is one task of that length, and the steps that depend on a build (the mutants of both blocks, the tone mapper's coverage and the unit testbenches) fill the rest. Each top-level run has a wall-clock limit of 600 s, which the slowest runs (`fault_recovery`, about 450 s on an idle core) approach when the host is loaded.
 - Tone mapper layout: `syn/ltm/config.mk` and `syn/ltm/constraint.sdc` set the block up for the flow, but no layout has been run. At 334,915 cells the block is far past one run, and no reduced configuration or slice runs are set up yet, so it has no layout, no hold figure and no gate-level run. Its tightest path before placement is a divide lane of the grid builder at +12.9 ps, and each grid bank's registers drive the pins of 35 macros, which layout will have to buffer.
