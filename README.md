@@ -358,6 +358,9 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
 - The tone mapper's testbench compares STATUS, IRQ_STATUS, the counters and `irq` only when no traffic runs, so the order of a W1C write or CLEAR_COUNTERS against an event in the same cycle is not checked. A curve table write to the bank a frame is using is not tested, and which input line each output line leaves beside is not checked, only the order and content of the output.
 - The grid of a frame is complete before the next frame's first pair beat only if the splat reports its last vertex row within 16 cycles of the frame's last pair beat (about 6 today). A checker assertion holds this in every test, but it is not proven.
+- The read watchdog counts only while reads are outstanding. A subordinate that never accepts an offered AR, with no read outstanding, stalls the fill with no event, and with it tile row 0 of the search and the input. Found by reasoning on the reference specification, not reproduced by a test.
+- The W beats of a write burst follow its AW handshake. AXI4 lets a subordinate wait for WVALID before it raises AWREADY, and with such a subordinate the first AW is never accepted: the write watchdog gives the frame up, but the offered AW stays, so the give-up never ends and every later frame restarts. The testbench's responder never waits for WVALID. Found by reasoning, not reproduced by a test.
+- A read watchdog expiry in the cycle of the next frame's decision, with reads of an abandoned fill outstanding that never return, may leave the new frame's fill waiting with no stop beat. Found by reasoning on the specification's rule for errors in a fill start cycle, not reproduced by a test.
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
 - At F = 0 the merge error passes 0.5% up to about 107 codes in `make accuracy`. Rounding to whole codes alone passes it below 100 codes, so this is a limit of the 20-bit format.
