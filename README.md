@@ -80,12 +80,12 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 99 of 99 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
+| Top-level tests | 105 of 105 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
 | Tests through the macro models | 4 of 4 runs pass | all pass | `make test-macros` |
 | Tests of the reduced-size ingress build | 18 of 18 runs pass, 14 top-level tests and the `ant_ing` unit testbench on 4 seeds | all pass | `make test-reduced` |
 | Unit testbenches | 9 of 9 runs pass | all pass | `make unit` |
 | Throughput at W = 3840, 4,259-cycle line period, three exposures at full occupancy, stagger 16 and 16, random motion, read latency 100 to 400 cycles, every feature on | three 64-line frames, no dropped line, pixel or frame, every tile row's vectors within one line period of its last line (3,893 cycles at most) | no drop | `make test` (`me_full_width`) |
-| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 2,857 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
+| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 2,586 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
 | Monotonic ramp across every knee | no falling step on 354 ramps, with and without the ghost test | none | `make accuracy` |
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
@@ -93,25 +93,25 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | PSNR change in the moving region, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
 | Line and branch coverage | 99.2% of lines and 98.9% of branches over 99 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
 | Cover points | 77 of 77 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
-| Formal proofs | 14 of 14 tasks pass: ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,445 s), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
+| Formal proofs | 15 of 15 tasks pass: the write watchdog's event exactly after WR_WDOG blocked cycles, full ledger included, by 4-induction (`ref_wdog`), ingress geometry, data, slots and timeout bound proven, read bound and no read after a give-up proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,445 s), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
 | Mutants | 37 rows: 32 killed by their test, M03 proved equivalent with eqy, M01 and M38 proved by x-propagation in SymbiYosys to change a reset value that no output shows, M17 and M33 waived with a reason, no known survivor | all killed, at most two waived | `make mutants` |
-| CI time | 2,311 s (38.5 minutes) for both blocks on 8 cores shared with other builds, the longest step the proofs (1,445 s, set by `ref_valid` alone), then the mutants (1,168 s) | about 30 minutes | `.ci/run` |
+| CI time | 2,352 s (39.2 minutes) for both blocks on 8 cores, the longest step the proofs (1,547 s, set by `ref_valid`), then the mutants (1,396 s) | about 30 minutes | `.ci/run` |
 
 ### Synthesis and timing
 
-`make synth ABC_AREA=1` (whole design, ASAP7, Yosys with the slang front end and area mapping, OpenSTA at 575 MHz, slow corner, data pins only before placement) took 108 minutes, with a peak of 5.3 GB, on the RTL of the final tree. Every path meets. The worst path of the design is the one from `ant_ref`'s fill data into the search's fill register, at +49.3 ps over three levels. The map write data of the defect map reaches each of the four map RAMs through its own write register, and the worst path there meets by 494.0 ps.
+`make synth ABC_AREA=1` (whole design, ASAP7, Yosys with the slang front end and area mapping, OpenSTA at 575 MHz, slow corner, data pins only before placement) took 80 minutes, with a peak of 5.3 GB, on the RTL of the final tree. Every path meets. The worst path of the design is the one from `ant_ref`'s fill data into the search's fill register, at +49.3 ps over three levels. The map write data of the defect map reaches each of the four map RAMs through its own write register, and the worst path there meets by 494.0 ps.
 
 | Unit | Cells | Macros | Macro bits | Worst setup slack | Path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| `ant_ing` | 81,755 | 360 | 2,949,120 | +239.5 ps | frame timeout register to the pool macros' enables |
+| `ant_ing` | 81,669 | 360 | 2,949,120 | +136.9 ps | frame timeout register to the pool macros' enables |
 | `ant_dpc` | 123,653 | 172 | 987,136 | +494.0 ps | map write register to the map macros' enables |
 | `ant_mrg` | 331,590 | 0 | 0 | +230.5 ps | `ant_dpc` output FIFO pointer into the first merge stage |
-| `ant_me` | 174,033 | 216 | 1,749,248 | +49.3 ps | `ant_ref` fill data into the search's fill register |
-| `ant_tnr` | 244,013 | 20 | 163,840 | +435.5 ps | output count to the history macros' write enables |
-| `ant_ref` | 221,851 | 616 | 5,046,272 | +151.7 ps | fill data register of a band group, 1 level |
-| `ant_csr` | 11,823 | 0 | 0 | +920.9 ps | `ant_ing` frame start to the shadow bank registers |
-| top | 5 | | | +781.4 ps | `penable` to `prdata` |
-| total | 1,188,723 | 1,384 | 10,895,616 | 0 failing endpoints | |
+| `ant_me` | 173,880 | 216 | 1,749,248 | +49.3 ps | `ant_ref` fill data into the search's fill register |
+| `ant_tnr` | 244,642 | 20 | 163,840 | +444.6 ps | output count to the history macros' write enables |
+| `ant_ref` | 222,134 | 616 | 5,046,272 | +151.7 ps | fill data register of a band group, 1 level |
+| `ant_csr` | 11,687 | 0 | 0 | +862.1 ps | `ant_ing` exposure register to the shadow bank registers |
+| top | 5 | | | +780.6 ps | `penable` to `prdata` |
+| total | 1,189,260 | 1,384 | 10,895,616 | 0 failing endpoints | |
 
 Each unit is also synthesized on its own, with the port delays of the SDC standing in for its neighbours (`make synth-unit-<unit>`, ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement):
 
@@ -322,20 +322,20 @@ Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another ta
 | Global ramp of flat quads | 245,756 steps, 4,864 rises, no fall | non-decreasing | `make ltm-accuracy` |
 | Halo, two flat regions 8 stops apart | worst deviation 0.0% beyond S from the edge over 1,064,960 pixels | 5% | `make ltm-accuracy` |
 | Recovery | every fault of the error table alone and at random, each frame of its declared geometry, matching the model, the faulted frame's grid never applied (GRID_DROP and STATUS against the model) | all | `make ltm-test` (`ltm_fault_*`, `ltm_area_fault_*`, `ltm_random_faults`) |
-| Unit testbenches | 17 of 17 runs pass (`ant_ltm_in` 11, `ant_ltm_grid` 6) | all pass | `make ltm-unit` |
+| Unit testbenches | 19 of 19 runs pass (`ant_ltm_in` 13, `ant_ltm_grid` 6) | all pass | `make ltm-unit` |
 | Line and branch coverage | every unit at 98.1% or more of lines and 100% of branches, 99.6% and 100% in all; two elaboration-time exclusions with a reason | 90% per unit | `make ltm-coverage` |
 | Cover points | 39 of 40 hit, with points for every design review row and every fault among them; `c_smooth_stall` is waived because it cannot be reached | all hit or listed | `make ltm-coverage` |
 | Formal proofs | 6 of 6 tasks pass at small sizes: the input unit's geometry by 3-induction, its timeout bound by abc pdr, its progress step by 6-induction, the output FIFO's credit bound by 4-induction, two cover tasks | all pass | `make ltm-formal` |
 | Mutants | 30 rows: 23 killed by their test, L01, L02, L13, L23 and L24 proved by x-propagation to change a reset value that no output shows, L16 and L18 waived with a reason. In the CI run L13's proof could not read its harness, which named a signal the grid's timing fix had renamed; with the harness corrected, `scripts/mutants.py --table dv/mutants/ltm_mutants.tsv run --only L13` proves it | all killed, at most two waived | `make ltm-mutants` |
 
-`make ltm-synth` (ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement) of the final tone mapper RTL gives 334,915 cells, 188 macros and 115,883 um^2, with no failing endpoint. The first run had 6,693, from RAM address and select nets that fanned out to 800 small macros of the grid banks (-7,563.6 ps) and 116 of the splat slots (-728.8 ps). The banks and slots are now built from wider parts that map to fewer, larger macros, and each grid bank registers its own access.
+`make ltm-synth` (ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement) of the final tone mapper RTL gives 335,944 cells, 188 macros and 115,967 um^2, with no failing endpoint. The first run had 6,693, from RAM address and select nets that fanned out to 800 small macros of the grid banks (-7,563.6 ps) and 116 of the splat slots (-728.8 ps). The banks and slots are now built from wider parts that map to fewer, larger macros, and each grid bank registers its own access.
 
 | Unit | Cells | Macros | Worst setup slack | Path |
 | --- | ---: | ---: | ---: | --- |
-| `ant_ltm_in` | 8,393 | 20 | +957.8 ps | `s_axis_tvalid` to the frame timeout count |
+| `ant_ltm_in` | 8,390 | 20 | +973.3 ps | `s_axis_tvalid` to the even-line carry register of the pair buffer |
 | `ant_ltm_guide` | 17,043 | 0 | +711.1 ps | luma product halves |
 | `ant_ltm_splat` | 38,107 | 24 | +581.1 ps | slot RAM read data into the flush adder |
-| `ant_ltm_grid` | 189,536 | 140 | +12.9 ps | normalized count into the reciprocal seed of a divide lane, depth 34 |
+| `ant_ltm_grid` | 190,535 | 140 | +34.4 ps | blur y sum to intensity sum, depth 34 |
 | `ant_ltm_slice` | 31,495 | 0 | +329.0 ps | x weight into the interpolation product |
 | `ant_ltm_map` | 36,002 | 4 | +562.3 ps | detail gain product |
 | `ant_ltm_csr` | 14,334 | 0 | +858.5 ps | `paddr` into the curve table |
@@ -352,8 +352,8 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, and in a frame that a give-up cuts every word written must match while missing words are allowed.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
-- CI takes 2,311 s for both blocks, past the half hour it aims at. The proofs cannot finish before 1,445 s, because `ref_valid` is one task of that length, and the steps that depend on a build (the mutants of both blocks, the tone mapper's coverage and the unit testbenches) fill the rest. Each top-level run has a wall-clock limit of 600 s, which the slowest runs (`fault_recovery`, about 450 s on an idle core) approach when the host is loaded.
-- Tone mapper layout: `syn/ltm/config.mk` and `syn/ltm/constraint.sdc` set the block up for the flow, but no layout has been run. At 334,915 cells the block is far past one run, and no reduced configuration or slice runs are set up yet, so it has no layout, no hold figure and no gate-level run. Its tightest path before placement is a divide lane of the grid builder at +12.9 ps, and each grid bank's registers drive the pins of 35 macros, which layout will have to buffer.
+- CI takes 2,352 s for both blocks, past the half hour it aims at. The proofs cannot finish before 1,445 s, because `ref_valid` is one task of that length, and the steps that depend on a build (the mutants of both blocks, the tone mapper's coverage and the unit testbenches) fill the rest. Each top-level run has a wall-clock limit of 600 s, which the slowest runs (`fault_recovery`, about 450 s on an idle core) approach when the host is loaded.
+- Tone mapper layout: `syn/ltm/config.mk` and `syn/ltm/constraint.sdc` set the block up for the flow, but no layout has been run. At 335,944 cells the block is far past one run, and no reduced configuration or slice runs are set up yet, so it has no layout, no hold figure and no gate-level run. Its tightest path before placement is the grid builder's blur at +34.4 ps, and each grid bank's registers drive the pins of 35 macros, which layout will have to buffer.
 - Tone mapper mutants L16 and L18 are waived, which uses the two waivers of that table. Each changes a reset value that is reloaded before use. The x-propagation proof of L18 on `ant_ltm_grid` did not decide within 1,500 s.
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
 - The tone mapper's testbench compares STATUS, IRQ_STATUS, the counters and `irq` only when no traffic runs, so the order of a W1C write or CLEAR_COUNTERS against an event in the same cycle is not checked. A curve table write to the bank a frame is using is not tested, and which input line each output line leaves beside is not checked, only the order and content of the output.
