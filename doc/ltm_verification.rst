@@ -192,7 +192,7 @@ The target fails when a unit is below 90% of its own lines or branches, when a r
 - the constant functions of ``ant_ram_sp`` that pick a macro at elaboration, which Verilator counts but never runs
 - the loop body of ``ant_ltm_grid`` for a splat read latency above one, which runs no pass because the top sets the latency to one
 
-The figures below come from ``make ltm-coverage`` in the CI run given in the README, on the 69 runs of the lists ``tests.txt`` and ``area_*.txt``, all of which passed.
+The figures below come from ``make ltm-coverage`` in the CI run given in the README, on the 80 runs of the lists ``tests.txt`` and ``area_*.txt``, all of which passed.
 
 .. list-table::
    :header-rows: 1

@@ -312,7 +312,7 @@ Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another ta
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 69 of 69 runs pass, every output beat, TUSER and TLAST against the model and the registers, counters and interrupt at the end, with every checker bound | all pass | `make ltm-coverage` (the list of `make ltm-test`) |
+| Top-level tests | 80 of 80 runs pass, every output beat, TUSER and TLAST against the model and the registers, counters and interrupt at the end, with every checker bound | all pass | `make ltm-coverage` (the list of `make ltm-test`) |
 | Throughput at W = 3840 | 184,320 beats in 184,320 offered cycles, back-to-back lines, output always ready, `s_axis_tready` low in none of them | one beat per clock | `make ltm-test` (`ltm_throughput_4k`) |
 | Output back-pressure | no beat lost or duplicated: the scoreboard checks every beat under random and long output stalls | none | `make ltm-test` (`ltm_backpressure` and every test with a random sink) |
 | Full size | two 3840 x 2160 frames, 4,147,200 beats against the model, the second sliced from the first frame's grid (2,027,372 of 2,073,600 quads with B different from L) | all match | `make ltm-full-frame` |
