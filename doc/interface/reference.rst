@@ -65,7 +65,7 @@ We take the write stream (``tnr_wr_*``) at up to one beat per clock. Four beats 
 
 - A line is cut into bursts of 16 words from its start, and the last burst takes the remaining W/16 mod 16 words (or 16). Every burst starts on a 512-byte boundary, so it never crosses 4 KB.
 - Bursts leave in line order, and within a line in address order. AWID is 0, AWSIZE 5, AWBURST INCR, AWCACHE 0011 and AWPROT 000.
-- An AW is issued only when all its words are in the write buffer. The W beats of a burst follow its AW handshake, in order, with WLAST on the last one. W beats of different bursts never interleave.
+- An AW is issued only when all its words are in the write buffer. Its W beats are queued in the same cycle, so WVALID never waits for AWREADY and AWVALID never waits for WREADY: the W beats of a burst may be offered before, with or after its AW handshake. One AW is offered at a time, and the next burst's AW and W beats are queued only after its AW handshake, so the W beats never run more than one burst ahead of the AW handshakes. The W beats of a burst are in order, with WLAST on the last one. W beats of different bursts never interleave and follow the order of the AWs.
 - WSTRB is all ones, except for beats read from the write buffer after a write watchdog give-up, which carry WSTRB zero (their data is no longer wanted, but the accepted AW is still owed its beats).
 - At most 16 write bursts wait for their B response. We keep them in the write ledger from the AW handshake to their B, whichever frame they belong to, so the ledger is full when AW handshakes outnumber B handshakes by 16. BREADY is high from cycle t0+3 of the block's Reset section.
 - ``ref_wr_ready`` is low while the write buffer has no room, and on the SOF beat of frame n until we have made frame n's decision.
@@ -111,7 +111,7 @@ Buffer p becomes invalid when frame n's SOF beat is taken on the write stream. I
 - every write burst of the frame returned OKAY before the deadline;
 - no W data of the frame was dropped (no write give-up during the frame);
 - FAULT was 0 on the frame's EOF beat;
-- frame n had no read error and no read watchdog expiry.
+- frame n had no read error and no read watchdog expiry (counted from its fill start cycle, see Errors and watchdogs).
 
 A read error or read watchdog expiry in any frame clears both valid bits at once. If it happens in the same cycle as a validation, the clear wins.
 
@@ -128,9 +128,9 @@ Errors and watchdogs
    * - SLVERR or DECERR on a fill R beat of the current frame
      - EV_RD_ERR, once per frame
      - The fill fails at line L, the line of the beat. No further AR this frame. Outstanding reads complete and are discarded. Both buffers invalid. MC responses of tile rows r >= max(0, ceil((L-31)/16)) have ``ok`` = 0.
-   * - No R beat for RD_WDOG cycles while reads are outstanding
+   * - Read path waiting for RD_WDOG cycles in a row (see below)
      - EV_RD_WDOG
-     - Read give-up. Every outstanding read is discarded when it arrives and no AR is issued until none is outstanding. If the current frame's fill is running it fails at its first line not yet filled, as for a read error (without EV_RD_ERR). Both buffers invalid. The watchdog does not fire again while the give-up is pending.
+     - Read give-up. Every outstanding read is discarded when it arrives. An AR offered at the expiry stays until accepted, and its data is discarded too. No AR is issued until none is offered or outstanding. If the current frame's fill is running it fails at its first line not yet filled, as for a read error (without EV_RD_ERR). Both buffers invalid. The watchdog does not fire again while the give-up is pending.
    * - SLVERR or DECERR on a B of the current frame
      - EV_WR_ERR, once per response
      - The remaining writes are still issued. The frame's buffer stays invalid.
@@ -141,14 +141,18 @@ Errors and watchdogs
      - EV_B_DEADLINE
      - The frame's writes count as completed, so the next decision can go ahead. Its remaining B responses are discarded when they arrive and keep their ledger entries until then. The frame's buffer stays invalid.
 
+The read path waits in a cycle with no AR handshake and no R beat in which an AR is offered (ARVALID high) or reads are outstanding. An AR that the subordinate never accepts is therefore bounded by RD_WDOG as an R beat that never comes is.
+
 The write path is blocked in a cycle with no AW or W handshake in which either
 
 - AWVALID or WVALID is high, or
 - the write ledger is full, no B arrives and no deadline runs.
 
-With the frame's last W beat in cycle w, its last B is in time up to and including cycle w + B_DEADLINE + 1, and the deadline passes at the end of that cycle without it (B_DEADLINE 0 acts as 1). A deadline runs from cycle w+1 up to and including the cycle in which the last B arrives or the deadline passes. A frame given up or discarded whole runs none. Any other cycle starts the count again. The second case bounds every wait for a write response outside a deadline: a frame whose bursts cannot enter the ledger gives up after WR_WDOG cycles, so its stream keeps flowing, the output runs on and its decision, and the next frame's, are not held. While the subordinate withholds B, the give-up stays pending and each frame that starts is discarded whole on the write path, so the next frames run with a restarted reference. Once the withheld responses arrive they are discarded, the give-up ends and writing resumes with the next frame that starts.
+With the later of the frame's last W beat and its last AW handshake in cycle w, its last B is in time up to and including cycle w + B_DEADLINE + 1, and the deadline passes at the end of that cycle without it (B_DEADLINE 0 acts as 1). A deadline runs from cycle w+1 up to and including the cycle in which the last B arrives or the deadline passes. A frame given up or discarded whole runs none. Any other cycle starts the count again. The second case bounds every wait for a write response outside a deadline: a frame whose bursts cannot enter the ledger gives up after WR_WDOG cycles, so its stream keeps flowing, the output runs on and its decision, and the next frame's, are not held. While the subordinate withholds B, the give-up stays pending and each frame that starts is discarded whole on the write path, so the next frames run with a restarted reference. Once the withheld responses arrive they are discarded, the give-up ends and writing resumes with the next frame that starts.
 
 Each event of the table pulses on ``ref_ev`` two cycles after the cycle that raises it, which is the cycle of the error beat or the B, or the cycle in which a watchdog's count or the deadline reaches its limit. A read error or a watchdog expiry takes effect in its own cycle. We decide no read in that cycle, so no AR follows an error beat or appears during a give-up, not even one that would have been decided in the same cycle.
+
+Frame n's fill starts in the cycle after its decision. A frame's read errors and read watchdog expiries are those from its fill start cycle up to the cycle before the next frame's fill start. A read error or expiry in the decision cycle gives use_ref = 0. One in the fill start cycle is the new frame's: with use_ref = 1 its fill fails at line 0 before any AR and sends its stop beat in the next cycle, and in either case the frame's buffer does not become valid. So no decision outlives an abort that falls between it and its fill start, and no AR is issued to a buffer an error has invalidated.
 
 A response that belongs to an abandoned fill or to a frame past its deadline or give-up is accepted and discarded without an event, whatever its RESP. The read and write ledgers are in order, so we know for every beat which case applies. A discarded R beat never reaches the band or ``ref_fill_*``.
 
@@ -196,7 +200,7 @@ When a frame's fill fails through a read error or a read give-up, we send one st
    * - ``ref_fill_data``
      - not defined (the last good beat's data is held)
 
-The stop beat is the frame's last fill beat, and the band is not written in its cycle. We send it once per failed fill and never otherwise. A frame whose fill completes, a frame with ``use_ref`` = 0 and a give-up that finds the frame's fill complete or already failed send none. An error in the cycle in which the next frame's fill starts fails neither fill and sends none. ant_me takes the stop beat as the end of the frame's reference rows, so it stops waiting for lines L onwards.
+The stop beat is the frame's last fill beat, and the band is not written in its cycle. We send it once per failed fill and never otherwise. A frame whose fill completes, a frame with ``use_ref`` = 0 and a give-up that finds the frame's fill complete or already failed send none. An error or expiry in the cycle in which the next frame's fill starts fails that new fill at line 0 if it uses its reference, and sends the stop beat with L = 0 in the next cycle; it sends none for the fill before. ant_me takes the stop beat as the end of the frame's reference rows, so it stops waiting for lines L onwards.
 
 Ports
 -----

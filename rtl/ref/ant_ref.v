@@ -308,6 +308,8 @@ module ant_ref (
   end
 
   // VALIDITY
+  // A frame's read failures are those from its fill start cycle up to the next frame's, so an
+  // abort in the fill start cycle is the new frame's.
   reg ref_rd_failed_q;  // the current frame had a read failure
 
   always @(posedge clk or negedge rst_n) begin
@@ -315,11 +317,7 @@ module ant_ref (
       ref_valid_q     <= 2'b00;
       ref_rd_failed_q <= 1'b0;
     end else begin
-      if (ref_fill_start_q) begin
-        ref_rd_failed_q <= 1'b0;
-      end else if (ref_rd_abort) begin
-        ref_rd_failed_q <= 1'b1;
-      end
+      ref_rd_failed_q <= ref_rd_abort || (ref_rd_failed_q && !ref_fill_start_q);
       if (ref_rd_abort) begin
         ref_valid_q <= 2'b00;
       end else if (ref_wr_sof_take) begin

@@ -281,7 +281,7 @@ module ant_ref_fill (
       fill_line <= rd_head_line;
       fill_word <= rd_cur_word;
     end else if (fl_stop_now) begin
-      fill_line <= fl_filled_q[ANT_Y_W-1:0];
+      fill_line <= fill_start ? {ANT_Y_W{1'b0}} : fl_filled_q[ANT_Y_W-1:0];
       fill_word <= REF_FILL_STOP;
     end
   end
@@ -295,8 +295,10 @@ module ant_ref_fill (
   end
 
   // WATCHDOG
+  // An AR that waits for ARREADY is a wait on the bus as much as an outstanding read, so a cycle
+  // counts while either is there and neither an R beat nor an AR handshake moves.
   reg [ANT_CFG_WDOG_W-1:0] rd_wdog_cnt_q;
-  wire rd_waiting = (fl_count != {REF_LEDGER_CNT_W{1'b0}}) && !rd_hs;
+  wire rd_waiting = ((fl_count != {REF_LEDGER_CNT_W{1'b0}}) || fl_arvalid_q) && !rd_hs && !fl_ar_hs;
   wire [ANT_CFG_WDOG_W-1:0] rd_wdog_limit = (ctx_rd_wdog == {ANT_CFG_WDOG_W{1'b0}}) ? 16'd1 : ctx_rd_wdog;
   wire [ANT_CFG_WDOG_W:0] rd_wdog_next = {1'b0, rd_wdog_cnt_q} + 17'd1;
   wire rd_wdog_fire = rd_waiting && !fill_giveup_q && (rd_wdog_next >= {1'b0, rd_wdog_limit});
@@ -323,8 +325,10 @@ module ant_ref_fill (
 
   assign fill_abort  = fl_fail_now || rd_wdog_fire;
 
-  // A failure in a fill start cycle belongs to the frame before and fails nothing.
-  assign fl_stop_now = fl_fail_now && !fill_start;
+  // An abort in a fill start cycle belongs to the new fill: one that uses its reference fails at
+  // line 0 before its first AR. A failure of the fill before in that cycle sends no stop beat.
+  wire fl_start_fail = fill_start && fill_use && fill_abort;
+  assign fl_stop_now = fill_start ? fl_start_fail : fl_fail_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,11 +366,14 @@ module ant_ref_fill (
       fill_ev_err  <= rd_err && !fill_failed_q;
       fill_ev_wdog <= rd_wdog_fire;
       if (fill_start) begin
-        fl_run_q      <= fill_use;
+        fl_run_q      <= fill_use && !fill_abort;
         fl_done_q     <= {ANT_Y_W{1'b0}};
         fl_filled_q   <= {(ANT_Y_W + 1) {1'b0}};
         fill_use_q    <= fill_use;
-        fill_failed_q <= 1'b0;
+        fill_failed_q <= fl_start_fail;
+        if (fl_start_fail) begin
+          fill_fail_row_q <= {REF_TROW_W{1'b0}};
+        end
       end else begin
         if (wr_eol_take) begin
           fl_done_q <= fl_done_q + 1'b1;

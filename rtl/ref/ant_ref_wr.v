@@ -279,9 +279,11 @@ module ant_ref_wr (
   assign m_axi_awvalid = wr_awvalid_q;
 
   // W JOBS
-  // A job is one burst to send after its AW, or a run of words to skip after a give-up.
-  wire wr_job_push = wr_aw_hs || wr_skip_go;
-  wire [4:0] wr_job_in = wr_aw_hs ? {1'b1, wr_awlen_q} : {1'b0, wr_skip_words[3:0] - 4'd1};
+  // A job is one burst to send, queued when its AW is decided so that WVALID never waits for
+  // AWREADY, or a run of words to skip after a give-up. One AW is offered at a time, so the W
+  // beats never run more than one burst ahead of the AW handshakes.
+  wire wr_job_push = wr_aw_go || wr_skip_go;
+  wire [4:0] wr_job_in = wr_aw_go ? {1'b1, wr_burst_words[3:0] - 4'd1} : {1'b0, wr_skip_words[3:0] - 4'd1};
   wire wr_job_valid;
   wire [4:0] wr_job_out;
   wire wr_job_pop;
