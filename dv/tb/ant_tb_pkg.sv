@@ -23,6 +23,8 @@ package ant_tb_pkg;
   `include "ant_tb_area_tnr.svh"
   `include "ant_tb_area_dpc.svh"
   `include "ant_tb_area_fault.svh"
+  `include "ant_tb_area_bus.svh"
+  `include "ant_tb_area_abort.svh"
   `include "ant_tb_area_csr.svh"
   `include "ant_tb_area_reset.svh"
   `include "ant_tb_runner.svh"

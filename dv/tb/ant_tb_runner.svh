@@ -7,6 +7,8 @@ function automatic ant_test find_area_test(string name, ant_env env);
   if (t == null) t = make_test_tnr(name, env);
   if (t == null) t = make_test_dpc(name, env);
   if (t == null) t = make_test_fault(name, env);
+  if (t == null) t = make_test_bus(name, env);
+  if (t == null) t = make_test_abort(name, env);
   if (t == null) t = make_test_csr(name, env);
   if (t == null) t = make_test_reset(name, env);
   return t;

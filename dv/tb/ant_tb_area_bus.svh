@@ -1,0 +1,6 @@
+// TEST FACTORY
+function automatic ant_test make_test_bus(string name, ant_env env);
+  case (name)
+    default: return null;
+  endcase
+endfunction
