@@ -8,6 +8,7 @@ endclass
 
 // ONE WRITE BURST AS THE BUS CARRIED IT
 // W beats are added in order as they are taken, so a burst cut by a reset holds fewer than len + 1.
+// Beats taken before the AW join the burst at its AW handshake.
 class ant_wr_burst;
   longint cycle;  // AW handshake
   bit [31:0] addr;
@@ -89,7 +90,9 @@ class ant_axi_responder;
   ant_wr_burst bursts[$];
   longint bursts_dropped;
   ant_wr_burst w_open[$];  // bursts still owed W beats
-  longint w_orphans;  // W beats taken while no burst was owed any
+  wbeat_t w_early[$];  // W beats taken before their AW
+  int w_early_lasts;  // WLAST beats among them
+  longint w_ahead;  // W beats taken more than one burst ahead of the AW handshakes
 
   // STATISTICS
   longint aw_total;  // AW handshakes since the start, resets included
@@ -191,6 +194,8 @@ class ant_axi_responder;
     aw_resp = 2'b00;
     ar_offered = -1;
     w_open.delete();
+    w_early.delete();
+    w_early_lasts = 0;
   endfunction
 
   // A reset starts a new list of bursts.
@@ -198,7 +203,9 @@ class ant_axi_responder;
     bursts.delete();
     bursts_dropped = 0;
     w_open.delete();
-    w_orphans = 0;
+    w_early.delete();
+    w_early_lasts = 0;
+    w_ahead = 0;
   endfunction
 
   task run();
@@ -271,7 +278,13 @@ class ant_axi_responder;
       k.addr = q.addr;
       k.len = q.len;
       bursts.push_back(k);
-      w_open.push_back(k);
+      while (w_early.size() > 0 && k.data.size() <= k.len) begin
+        wbeat_t w = w_early.pop_front();
+        if (w.last) w_early_lasts--;
+        k.data.push_back(w.data);
+        k.strb.push_back(w.strb);
+      end
+      if (k.data.size() <= k.len) w_open.push_back(k);
       if (trace) ant_log::info($sformatf("axi: AW %08h len %0d", q.addr, q.len));
     end
     if (vif.wvalid && vif.wready) begin
@@ -281,7 +294,10 @@ class ant_axi_responder;
         w_open[0].strb.push_back(vif.wstrb);
         if (w_open[0].data.size() > w_open[0].len) void'(w_open.pop_front());
       end else begin
-        w_orphans++;
+        // AXI4 lets W lead its AW, but the block never runs W a whole burst ahead.
+        if (w_early_lasts > 0) w_ahead++;
+        w_early.push_back('{vif.wdata, vif.wstrb, vif.wlast});
+        if (vif.wlast) w_early_lasts++;
       end
       if (trace && vif.wlast) ant_log::info("axi: W last");
     end

@@ -68,7 +68,7 @@ class ant_scoreboard;
   longint first_burst[int];
   longint bursts_expected;
   bit first_aw_checked;
-  longint orphans_seen;
+  longint ahead_seen;
   bit order_off;  // a write give-up ended the positional check of this epoch
 
   // Mismatches of the beat compared last
@@ -134,7 +134,7 @@ class ant_scoreboard;
     first_burst.delete();
     bursts_expected = 0;
     first_aw_checked = 0;
-    orphans_seen = 0;
+    ahead_seen = 0;
     order_off = 0;
     axi.new_epoch();
     epoch++;
@@ -239,10 +239,10 @@ class ant_scoreboard;
         ant_log::error($sformatf("AW %08h in cycle %0d comes before the first output beat since cycle %0d",
                                  b.addr, b.cycle, epoch_start));
     end
-    if (axi.w_orphans != orphans_seen) begin
-      ant_log::error($sformatf("%0d W beats with no AW owed any, the last by cycle %0d",
-                               axi.w_orphans - orphans_seen, sys_cycle()));
-      orphans_seen = axi.w_orphans;
+    if (axi.w_ahead != ahead_seen) begin
+      ant_log::error($sformatf("%0d W beats more than one burst ahead of the AW handshakes, the last by cycle %0d",
+                               axi.w_ahead - ahead_seen, sys_cycle()));
+      ahead_seen = axi.w_ahead;
     end
   endfunction
 
@@ -661,6 +661,8 @@ class ant_scoreboard;
                                model.out_q.size(), model.out_q[0].number));
     if (sink.beats.size() > 0)
       ant_log::error($sformatf("%0d output beats with no expected frame", sink.beats.size()));
+    if (axi.w_early.size() > 0)
+      ant_log::error($sformatf("%0d W beats taken at the end with no AW for them", axi.w_early.size()));
     foreach (cuts[i]) begin
       if (cuts[i].beats.size() > 0)
         ant_log::error($sformatf("frame %0d cut by the reset in cycle %0d was never predicted, %0d beats not compared",
