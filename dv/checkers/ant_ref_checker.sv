@@ -111,27 +111,39 @@ module ant_ref_checker (
   ap_aw_id :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid == 4'd0);
 
-  // W BEATS PER ACCEPTED AW
+  // W BEATS PER OFFERED AW
+  // W beats can lead their AW handshake by one burst, so bursts are counted from AW offers, the
+  // first cycle of each AWVALID, and W beats are paired with them in order.
+  logic       aw_held_q;
   logic [7:0] aw_len_q                               [0:31];
   logic [31:0] aw_addr_q                             [0:31];
   logic [5:0] aw_wr_q;
+  logic [5:0] aw_hs_q;
   logic [5:0] aw_rd_q;
   logic [7:0] w_beat_q;
   wire        aw_hs = m_axi_awvalid && m_axi_awready;
+  wire        aw_offer = m_axi_awvalid && !aw_held_q;
   wire        w_hs = m_axi_wvalid && m_axi_wready;
   wire        aw_pending = aw_wr_q != aw_rd_q;
+  wire  [7:0] w_burst_len = aw_pending ? aw_len_q[aw_rd_q[4:0]] : m_axi_awlen;
+  wire  [31:0] w_burst_addr = aw_pending ? aw_addr_q[aw_rd_q[4:0]] : m_axi_awaddr;
+  wire  [5:0] w_lead = aw_rd_q - aw_hs_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_wr_q  <= '0;
-      aw_rd_q  <= '0;
-      w_beat_q <= '0;
+      aw_held_q <= 1'b0;
+      aw_wr_q   <= '0;
+      aw_hs_q   <= '0;
+      aw_rd_q   <= '0;
+      w_beat_q  <= '0;
     end else begin
-      if (aw_hs) begin
+      aw_held_q <= m_axi_awvalid && !m_axi_awready;
+      if (aw_offer) begin
         aw_len_q[aw_wr_q[4:0]] <= m_axi_awlen;
         aw_addr_q[aw_wr_q[4:0]] <= m_axi_awaddr;
         aw_wr_q <= aw_wr_q + 1'b1;
       end
+      if (aw_hs) aw_hs_q <= aw_hs_q + 1'b1;
       if (w_hs) begin
         if (m_axi_wlast) begin
           w_beat_q <= '0;
@@ -143,13 +155,17 @@ module ant_ref_checker (
     end
   end
 
-  ap_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_pending);
+  ap_w_after_aw_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_pending || aw_offer);
+  // The burst of a W beat may wait for its own AW handshake, never for an earlier one.
+  ap_w_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_lead == 6'd0 || w_lead[5]);
   ap_wlast :
   assert property (@(posedge clk) disable iff (!rst_n)
-    w_hs && aw_pending |-> m_axi_wlast == (w_beat_q == aw_len_q[aw_rd_q[4:0]]));
+    w_hs |-> m_axi_wlast == (w_beat_q == w_burst_len));
   ap_aw_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) (aw_wr_q - aw_rd_q) <= 6'd16);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (aw_wr_q - aw_rd_q) <= 6'd17 && (w_lead <= 6'd1 || (aw_hs_q - aw_rd_q) <= 6'd16));
 
   // OUTSTANDING READS
   logic [5:0] rd_out_q;
@@ -174,9 +190,11 @@ module ant_ref_checker (
 
   // WRITE WATCHDOG
   // The ledger is counted from AW and B handshakes. The frame's deadline runs from the cycle after
-  // the last W beat of its last burst, unless a give-up has started, to the B of that burst or the
-  // expiry, which the deadline event follows by one cycle.
+  // the later of the last W beat and the AW handshake of its last burst, unless a give-up has
+  // started, to the B of that burst or the expiry, which the deadline event follows by one cycle.
   logic [ 5:0] wr_out_q;
+  logic        wr_tail_w_q;
+  logic        wr_tail_aw_q;
   logic        wr_tail_q;
   logic        wr_dl_q;
   logic [ 5:0] wr_dl_left_q;
@@ -186,7 +204,9 @@ module ant_ref_checker (
   wire  [ 7:0] wr_line_words = ctx_width_q[11:4];
   wire  [31:0] wr_tail_addr = ctx_base_wr_q + {20'd0, ctx_height_q - 12'd1} * {16'd0, ctx_pitch_q}
       + {19'd0, (wr_line_words - 8'd1) & 8'hF0, 5'd0};
-  wire         wr_tail_w = w_hs && m_axi_wlast && aw_pending && aw_addr_q[aw_rd_q[4:0]] == wr_tail_addr;
+  wire         wr_tail_w = w_hs && m_axi_wlast && w_burst_addr == wr_tail_addr;
+  wire         wr_tail_aw = aw_hs && m_axi_awaddr == wr_tail_addr;
+  wire         wr_tail = (wr_tail_w || wr_tail_w_q) && (wr_tail_aw || wr_tail_aw_q);
   wire         wr_dl_start = wr_tail_q && !wr_giveup_q;
   wire         wr_dl = (wr_dl_start || wr_dl_q) && !wr_deadline_event;
   wire  [ 5:0] wr_dl_left = (wr_dl_start ? wr_out_q : wr_dl_left_q) - {5'd0, b_hs};
@@ -203,6 +223,8 @@ module ant_ref_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_out_q        <= '0;
+      wr_tail_w_q     <= 1'b0;
+      wr_tail_aw_q    <= 1'b0;
       wr_tail_q       <= 1'b0;
       wr_dl_q         <= 1'b0;
       wr_dl_left_q    <= '0;
@@ -210,7 +232,9 @@ module ant_ref_checker (
       wr_ledger_run_q <= '0;
     end else begin
       wr_out_q        <= wr_out_q + {5'd0, aw_hs} - {5'd0, b_hs && wr_out_q != 6'd0};
-      wr_tail_q       <= wr_tail_w;
+      wr_tail_w_q     <= (wr_tail_w || wr_tail_w_q) && !wr_tail;
+      wr_tail_aw_q    <= (wr_tail_aw || wr_tail_aw_q) && !wr_tail;
+      wr_tail_q       <= wr_tail;
       wr_dl_q         <= wr_dl && wr_dl_left != 6'd0;
       wr_dl_left_q    <= wr_dl_left;
       wr_run_q        <= wr_run;
@@ -250,13 +274,14 @@ module ant_ref_checker (
 
   // NOTHING NEW AFTER A GIVE-UP OR A READ ERROR
   // A give-up lasts from the watchdog event until no read is outstanding or offered. A failure
-  // lasts from the error event to the next fill start; an error event in the cycle after a fill
-  // start belongs to the frame before. A band write follows its R beat by one cycle.
+  // lasts from the error event to the next fill start, and an error in a fill start cycle, whose
+  // event comes one cycle later, belongs to the new frame. A band write follows its R beat by one
+  // cycle.
   logic giveup_q;
   logic failed_q;
   logic fill_start_q;
   wire  giveup = fill_ev_wdog || giveup_q;
-  wire  failed = (fill_ev_err && !fill_start_q) || failed_q;
+  wire  failed = fill_ev_err || failed_q;
   wire  new_ar = m_axi_arvalid && !ar_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,13 +309,6 @@ module ant_ref_checker (
   // NO NEW AW IN A WRITE GIVE-UP
   // The watchdog event comes one cycle after the expiry, in the first cycle of the give-up. An AW
   // offered then or later was decided in the give-up unless it was already held before.
-  logic aw_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) aw_held_q <= 1'b0;
-    else aw_held_q <= m_axi_awvalid && !m_axi_awready;
-  end
-
   ap_no_aw_in_wr_giveup :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && !aw_held_q |-> !wr_wdog_event && !wr_giveup_q);
@@ -298,15 +316,16 @@ module ant_ref_checker (
   // FILL STOP BEAT
   // A fill fails one cycle before its error or watchdog event, and the stop beat follows the
   // failure by one cycle, so beat and event coincide. A watchdog expiry fails the fill only while
-  // it runs: with a reference, lines still owed and no stop sent. A failure in a fill start cycle
-  // belongs to the frame before and sends no stop. Lines count as filled in order, at the beat
-  // of their last word.
+  // it runs: with a reference, lines still owed and no stop sent. An error or expiry in a fill
+  // start cycle fails the new fill at line 0 if it uses its reference, and never the fill before.
+  // Lines count as filled in order, at the beat of their last word.
   logic [12:0] fill_lines_q;
   logic        fill_live_q;
   logic        fill_stopped_q;
   wire         fill_stop_beat = ref_fill_valid && ref_fill_word == 8'hFF;
   wire         fill_line_end = fill_we && ref_fill_word == ctx_width_q[11:4] - 8'd1;
-  wire         fill_fail_seen = !fill_start_q && (fill_ev_err || (fill_ev_wdog && fill_live_q));
+  wire         fill_fail_seen = fill_start_q ? (fill_ev_err || fill_ev_wdog) && fill_live_q
+      : fill_ev_err || (fill_ev_wdog && fill_live_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
