@@ -1,5 +1,6 @@
 // AXI handshakes of one clock edge as the block's manager port showed them.
 typedef struct packed {
+  bit ar_offered;  // ARVALID
   bit ar;  // AR handshake
   bit r;  // R beat taken
   bit r_last;
@@ -45,6 +46,7 @@ class ant_model_bus;
   // WRITE SIDE
   burst_t bursts[$];
   int w_burst;  // burst that takes the next W beat
+  int w_early;  // WLAST beats taken before the AW of their burst
   longint wr_stall;
   bit wr_giveup;
   bit b_waiting;
@@ -67,6 +69,7 @@ class ant_model_bus;
     rd_giveup = 0;
     bursts.delete();
     w_burst = 0;
+    w_early = 0;
     wr_stall = 0;
     wr_giveup = 0;
     b_waiting = 0;
@@ -93,22 +96,32 @@ class ant_model_bus;
     if (frames.size() > 8) void'(frames.pop_front());
   endfunction
 
+  function void w_done(int index);
+    bursts[index].w_done = 1;
+    if (bursts[index].frame_last && !wr_giveup) begin
+      b_waiting = 1;
+      b_from = 0;
+    end
+    w_burst++;
+  endfunction
+
   // ONE CLOCK EDGE
   function void edge_seen(ant_bus_edge_t e);
     read_side(e);
     write_side(e);
   endfunction
 
-  // No R beat for RD_WDOG cycles while reads are outstanding starts a give-up, which lasts until
-  // none is outstanding and holds the watchdog off.
+  // RD_WDOG waiting cycles in a row start a give-up. A cycle with no AR handshake and no R beat
+  // waits when ARVALID is high or reads are outstanding. The give-up lasts until no AR is offered
+  // or outstanding, and holds the watchdog off.
   function void read_side(ant_bus_edge_t e);
+    if (!e.ar && !e.r && (e.ar_offered || rd_out > 0)) rd_quiet++;
+    else rd_quiet = 0;
+
     if (e.ar) rd_out++;
     if (e.r && e.r_last && rd_out > 0) rd_out--;
 
-    if (e.r || rd_out == 0) rd_quiet = 0;
-    else rd_quiet++;
-
-    if (rd_giveup && rd_out == 0) rd_giveup = 0;
+    if (rd_giveup && rd_out == 0 && !e.ar_offered) rd_giveup = 0;
     if (!rd_giveup && rd_quiet >= rd_limit) begin
       ev[ANT_EV_RD_WDOG]++;
       rd_giveup = 1;
@@ -123,9 +136,12 @@ class ant_model_bus;
   function void write_side(ant_bus_edge_t e);
     burst_t head;
     bit ledger_full = bursts.size() >= LEDGER_DEPTH;
-    bit deadline_runs = b_waiting;  // from the cycle after the last W beat to its end
+    bit deadline_runs = b_waiting;  // from the cycle after w to its end
 
-    // W beats of a burst follow its AW handshake in the same order
+    // W beats of the bursts come in AW order, but those of one burst may come before its AW.
+    // The deadline starts at the later of the frame's last W beat and its last AW handshake.
+    // A given-up frame completes without a deadline, even when its last burst was accepted
+    // before the give-up.
     if (e.aw) begin
       burst_t n;
       n.frame_last = 0;
@@ -137,16 +153,14 @@ class ant_model_bus;
         break;
       end
       bursts.push_back(n);
-    end
-    // A given-up frame completes without a deadline, even when its last burst was accepted
-    // before the give-up.
-    if (e.w && e.w_last && w_burst < bursts.size()) begin
-      bursts[w_burst].w_done = 1;
-      if (bursts[w_burst].frame_last && !wr_giveup) begin
-        b_waiting = 1;
-        b_from = 0;
+      if (w_early > 0 && w_burst == bursts.size() - 1) begin
+        w_early--;
+        w_done(w_burst);
       end
-      w_burst++;
+    end
+    if (e.w && e.w_last) begin
+      if (w_burst < bursts.size()) w_done(w_burst);
+      else w_early++;
     end
 
     // Responses come in AW order
