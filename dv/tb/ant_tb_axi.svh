@@ -33,8 +33,9 @@ typedef struct {
 // AXI4 DRAM RESPONDER
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
 // and ready stalls, errors by address, a window in which it answers nothing, write responses held
-// back from a chosen burst on, and reset with the block. Every strobed write is kept with its
-// cycle for the scoreboard.
+// back from a chosen burst on, ARREADY held low on request, AWREADY that waits for the burst's
+// WVALID, and reset with the block. W beats may come before their AW. Every strobed write is kept
+// with its cycle for the scoreboard.
 class ant_axi_responder;
   virtual ant_axi_if vif;
   virtual ant_sys_if sys;
@@ -52,6 +53,9 @@ class ant_axi_responder;
   longint stop_from = -1;
   longint stop_until = -1;
   longint b_hold_from = -1;  // AW count from which no B is sent, -1 for none
+  bit ar_held;  // ARREADY low until release_ar()
+  bit aw_after_w;  // AWREADY only once WVALID was seen for the burst
+  int aw_wait = 1;  // with aw_after_w, cycles from that WVALID to the first AW handshake
   ant_err_window_t rd_err[$];
   ant_err_window_t wr_err[$];
 
@@ -78,6 +82,7 @@ class ant_axi_responder;
   bresp_t b_q[$];
   int r_beat;
   int aw_beat;
+  longint w_seen = -1;  // first WVALID of the burst of the next AW
   bit [1:0] aw_resp;
   bit [255:0] mem[bit [26:0]];
   ant_wr_rec wr_hist[bit [26:0]][$];
@@ -96,6 +101,7 @@ class ant_axi_responder;
 
   // STATISTICS
   longint aw_total;  // AW handshakes since the start, resets included
+  longint w_early_beats;  // taken before their AW, resets included
   longint b_last_cycle = -1;
   longint reads;
   longint writes;
@@ -134,6 +140,14 @@ class ant_axi_responder;
 
   function void release_b();
     b_hold_from = -1;
+  endfunction
+
+  function void hold_ar();
+    ar_held = 1;
+  endfunction
+
+  function void release_ar();
+    ar_held = 0;
   endfunction
 
   function int b_held();
@@ -196,6 +210,7 @@ class ant_axi_responder;
     w_open.delete();
     w_early.delete();
     w_early_lasts = 0;
+    w_seen = -1;
   endfunction
 
   // A reset starts a new list of bursts.
@@ -277,6 +292,7 @@ class ant_axi_responder;
       k.cycle = now;
       k.addr = q.addr;
       k.len = q.len;
+      w_seen = -1;
       bursts.push_back(k);
       while (w_early.size() > 0 && k.data.size() <= k.len) begin
         wbeat_t w = w_early.pop_front();
@@ -287,6 +303,7 @@ class ant_axi_responder;
       if (k.data.size() <= k.len) w_open.push_back(k);
       if (trace) ant_log::info($sformatf("axi: AW %08h len %0d", q.addr, q.len));
     end
+    if (vif.wvalid && w_open.size() == 0 && w_seen < 0) w_seen = now;
     if (vif.wvalid && vif.wready) begin
       w_q.push_back('{vif.wdata, vif.wstrb, vif.wlast});
       if (w_open.size() > 0) begin
@@ -296,6 +313,7 @@ class ant_axi_responder;
       end else begin
         // AXI4 lets W lead its AW, but the block never runs W a whole burst ahead.
         if (w_early_lasts > 0) w_ahead++;
+        w_early_beats++;
         w_early.push_back('{vif.wdata, vif.wstrb, vif.wlast});
         if (vif.wlast) w_early_lasts++;
       end
@@ -334,8 +352,9 @@ class ant_axi_responder;
     end
 
     // READY
-    vif.arready <= !stop && rng.chance(ar_ready_percent);
-    vif.awready <= !stop && rng.chance(aw_ready_percent);
+    vif.arready <= !stop && !ar_held && rng.chance(ar_ready_percent);
+    vif.awready <= !stop && (!aw_after_w || (w_seen >= 0 && now - w_seen >= aw_wait - 1)) &&
+        rng.chance(aw_ready_percent);
     vif.wready <= !stop && rng.chance(w_ready_percent);
 
     // READ DATA
