@@ -110,6 +110,7 @@ class ant_env;
 
   function ant_bus_edge_t bus_edge();
     ant_bus_edge_t e;
+    e.ar_offered = axi_vif.arvalid;
     e.ar = axi_vif.arvalid && axi_vif.arready;
     e.r = axi_vif.rvalid && axi_vif.rready;
     e.r_last = axi_vif.rlast;
