@@ -44,6 +44,7 @@ module ant_ref_checker (
     input logic [ 15:0] ctx_pitch_q,
     input logic [ 31:0] ctx_base_wr_q,
     input logic [ 15:0] ctx_wr_wdog_q,
+    input logic [ 15:0] ctx_rd_wdog_q,
     input logic [  4:0] rd_ledger_count,
     input logic         fill_start,
     input logic         fill_ev_err,
@@ -160,6 +161,20 @@ module ant_ref_checker (
   // The burst of a W beat may wait for its own AW handshake, never for an earlier one.
   ap_w_one_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_lead == 6'd0 || w_lead[5]);
+  // W beats are queued with their AW, so once an AW is offered its first W beat follows within a
+  // few cycles whatever AWREADY does, and the W channel never idles while an offered burst owes
+  // beats.
+  logic [2:0] w_idle_q;
+  wire        w_owed = aw_pending || aw_offer;
+  wire  [2:0] w_idle = (w_owed && !m_axi_wvalid) ? w_idle_q + {2'd0, w_idle_q != 3'd7} : 3'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_idle_q <= '0;
+    else w_idle_q <= w_idle;
+  end
+
+  ap_w_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) w_idle <= 3'd4);
   ap_wlast :
   assert property (@(posedge clk) disable iff (!rst_n)
     w_hs |-> m_axi_wlast == (w_beat_q == w_burst_len));
@@ -272,26 +287,26 @@ module ant_ref_checker (
     m_axi_arvalid |-> m_axi_araddr >= ctx_base_rd_q
       && m_axi_araddr < ctx_base_rd_q + {20'd0, ctx_height_q} * {16'd0, ctx_pitch_q});
 
-  // NOTHING NEW AFTER A GIVE-UP OR A READ ERROR
-  // A give-up lasts from the watchdog event until no read is outstanding or offered. A failure
-  // lasts from the error event to the next fill start, and an error in a fill start cycle, whose
-  // event comes one cycle later, belongs to the new frame. A band write follows its R beat by one
-  // cycle.
+  // NOTHING NEW AFTER A GIVE-UP OR A READ ABORT
+  // A give-up lasts from the watchdog event until no read is outstanding or offered. After a read
+  // error or expiry the frame reads nothing more until the next fill start, and an abort in a
+  // fill start cycle, whose event comes one cycle later, belongs to the new frame. A band write
+  // follows its R beat by one cycle.
   logic giveup_q;
-  logic failed_q;
+  logic aborted_q;
   logic fill_start_q;
   wire  giveup = fill_ev_wdog || giveup_q;
-  wire  failed = fill_ev_err || failed_q;
+  wire  aborted = fill_ev_err || fill_ev_wdog || aborted_q;
   wire  new_ar = m_axi_arvalid && !ar_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       giveup_q     <= 1'b0;
-      failed_q     <= 1'b0;
+      aborted_q    <= 1'b0;
       fill_start_q <= 1'b0;
     end else begin
       giveup_q     <= giveup && !(rd_out_q == 6'd0 && !m_axi_arvalid);
-      failed_q     <= failed && !fill_start;
+      aborted_q    <= aborted && !fill_start;
       fill_start_q <= fill_start;
     end
   end
@@ -300,11 +315,51 @@ module ant_ref_checker (
   assert property (@(posedge clk) disable iff (!rst_n) new_ar |-> !giveup);
   ap_no_fill_in_giveup :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && giveup |=> !fill_we);
-  ap_no_ar_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) new_ar |-> !failed);
-  ap_no_fill_after_error :
+  ap_no_ar_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) new_ar |-> !aborted);
+  ap_no_fill_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_rvalid && failed && !fill_start |=> !fill_we);
+    m_axi_rvalid && aborted && !fill_start |=> !fill_we);
+
+  // A frame with a read abort from its fill start on never validates its buffer. A validation
+  // shows one cycle late, and an abort in its cycle wins.
+  logic [1:0] valid_before_q;
+  logic       aborted_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_before_q   <= 2'b00;
+      aborted_before_q <= 1'b0;
+    end else begin
+      valid_before_q   <= ref_valid_q;
+      aborted_before_q <= aborted;
+    end
+  end
+
+  ap_no_valid_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_valid_q[ctx_par_q] && !valid_before_q[ctx_par_q] |-> !aborted_before_q);
+
+  // READ WATCHDOG
+  // A cycle waits when an AR is offered or reads are outstanding and neither an AR handshake nor
+  // an R beat happens. The expiry is the cycle in which the run of waiting cycles reaches the
+  // limit, and its event follows one cycle later. No expiry while a give-up is pending.
+  logic [16:0] rd_run_q;
+  wire         r_beat = m_axi_rvalid && m_axi_rready;
+  wire         rd_waiting = (m_axi_arvalid || rd_out_q != 6'd0) && !ar_hs && !r_beat;
+  wire  [16:0] rd_run = rd_waiting ? rd_run_q + {16'd0, rd_run_q != 17'h1FFFF} : 17'd0;
+  wire  [16:0] rd_limit = (ctx_rd_wdog_q == 16'd0) ? 17'd1 : {1'b0, ctx_rd_wdog_q};
+  wire         rd_due = rd_run >= rd_limit && !giveup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_run_q <= '0;
+    else rd_run_q <= rd_run;
+  end
+
+  ap_rd_wdog_due :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_due |=> fill_ev_wdog);
+  ap_rd_wdog_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_ev_wdog |-> $past(rd_due));
 
   // NO NEW AW IN A WRITE GIVE-UP
   // The watchdog event comes one cycle after the expiry, in the first cycle of the give-up. An AW
@@ -430,6 +485,7 @@ bind ant_ref ant_ref_checker u_ref_checker (
     .ctx_pitch_q     (ctx_pitch_q),
     .ctx_base_wr_q   (ctx_base_wr_q),
     .ctx_wr_wdog_q   (ctx_wr_wdog_q),
+    .ctx_rd_wdog_q   (ctx_rd_wdog_q),
     .rd_ledger_count (fill_rd_count),
     .fill_start      (ref_fill_start_q),
     .fill_ev_err     (fill_ev_err),
