@@ -250,7 +250,14 @@ module tb_ref;
     longint due;
     logic [1:0] resp;
   } burst_t;
+  typedef struct {
+    logic [255:0] data;
+    logic [31:0] strb;
+    logic last;
+  } w_beat_t;
   burst_t aw_q[$];
+  w_beat_t w_held[$];
+  int w_held_last = 0;  // bursts whose last W beat is held
   burst_t b_q[$];
   burst_t r_q[$];
   int w_beat = 0;
@@ -266,6 +273,13 @@ module tb_ref;
   logic [31:0] hold_b_lo = 32'hFFFF_FFFF;  // B of a burst in this range, and all behind it, held
   logic [31:0] hold_b_hi = 32'h0;
   bit hang_aw = 0;
+  bit hang_ar = 0;
+  bit aw_after_w = 0;  // AWREADY only after a W beat of that burst has been offered
+  bit r_one = 0;  // one R beat goes out although R hangs
+  int aw_hs_count = 0;
+  int w_end_count = 0;
+  bit w_seen = 0;  // a W beat of the burst whose AW is next has been offered
+  int aw_after_w_taken = 0;  // AW handshakes after a W beat of their burst was taken
   bit hang_w_only = 0;
   int lat_min = 100;
   int lat_max = 400;
@@ -281,9 +295,11 @@ module tb_ref;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_q.delete();
+      w_held.delete();
       b_q.delete();
       r_q.delete();
-      w_beat  <= 0;
+      w_held_last = 0;
+      w_beat = 0;
       r_beat  <= 0;
       awready <= 0;
       wready  <= 0;
@@ -293,10 +309,17 @@ module tb_ref;
       rlast   <= 0;
       last_r_due = 0;
       last_b_due = 0;
+      aw_hs_count = 0;
+      w_end_count = 0;
+      w_seen = 0;
     end else begin
       // AW and AR
+      w_seen = w_seen || (wvalid && w_end_count == aw_hs_count);
       if (awvalid && awready) begin
         burst_t bu;
+        if (w_held.size() != 0) aw_after_w_taken++;
+        aw_hs_count++;
+        w_seen = 0;
         bu.addr = awaddr;
         bu.len  = int'(awlen) + 1;
         bu.due  = 0;
@@ -319,30 +342,42 @@ module tb_ref;
         if (arsize != 3'd5 || arburst != 2'b01 || arid != 0 || arcache != 4'b0011 || arprot != 0)
           fail("AR attributes");
       end
-      awready <= !hang_w && !hang_aw && ($urandom_range(99) >= stall_pct);
-      arready <= $urandom_range(99) >= stall_pct;
+      awready <= !hang_w && !hang_aw && (!aw_after_w || w_seen) && ($urandom_range(99) >= stall_pct);
+      arready <= !hang_ar && ($urandom_range(99) >= stall_pct);
 
       // W
+      // W beats can come before their AW, by one burst at most, so they wait here for it.
       if (wvalid && wready) begin
-        if (aw_q.size() == 0) begin
-          fail("W beat without AW");
+        w_beat_t wb;
+        if (w_held_last > 0) fail("W beat more than one burst ahead of the AW handshakes");
+        wb.data = wdata;
+        wb.strb = wstrb;
+        wb.last = wlast;
+        w_held.push_back(wb);
+        if (wlast) begin
+          w_held_last++;
+          w_end_count++;
+        end
+      end
+      while (aw_q.size() != 0 && w_held.size() != 0) begin
+        w_beat_t wb;
+        logic [26:0] idx;
+        wb  = w_held.pop_front();
+        idx = 27'(aw_q[0].addr >> 5) + 27'(w_beat);
+        if (!mem.exists(idx)) mem[idx] = '0;
+        for (int i = 0; i < 32; i++) if (wb.strb[i]) mem[idx][8*i+:8] = wb.data[8*i+:8];
+        if (wb.last != (w_beat == aw_q[0].len - 1)) fail("WLAST position");
+        if (wb.last) w_held_last--;
+        if (w_beat == aw_q[0].len - 1) begin
+          burst_t bu;
+          bu = aw_q.pop_front();
+          bu.due = cycle + $urandom_range(lat_max, lat_min);
+          if (bu.due < last_b_due) bu.due = last_b_due;
+          last_b_due = bu.due;
+          b_q.push_back(bu);
+          w_beat = 0;
         end else begin
-          logic [26:0] idx;
-          idx = 27'(aw_q[0].addr >> 5) + 27'(w_beat);
-          if (!mem.exists(idx)) mem[idx] = '0;
-          for (int i = 0; i < 32; i++) if (wstrb[i]) mem[idx][8*i+:8] = wdata[8*i+:8];
-          if (wlast != (w_beat == aw_q[0].len - 1)) fail("WLAST position");
-          if (w_beat == aw_q[0].len - 1) begin
-            burst_t bu;
-            bu = aw_q.pop_front();
-            bu.due = cycle + $urandom_range(lat_max, lat_min);
-            if (bu.due < last_b_due) bu.due = last_b_due;
-            last_b_due = bu.due;
-            b_q.push_back(bu);
-            w_beat <= 0;
-          end else begin
-            w_beat <= w_beat + 1;
-          end
+          w_beat++;
         end
       end
       wready <= !hang_w && !hang_w_only && ($urandom_range(99) >= stall_pct);
@@ -366,11 +401,12 @@ module tb_ref;
         end else begin
           r_beat <= r_beat + 1;
         end
-      end else if (!rvalid && !hang_r && r_q.size() > 0 && r_q[0].due <= cycle && $urandom_range(
+      end else if (!rvalid && (!hang_r || r_one) && r_q.size() > 0 && r_q[0].due <= cycle && $urandom_range(
               99
           ) >= stall_pct) begin
         logic [26:0] idx;
         idx = 27'(r_q[0].addr >> 5) + 27'(r_beat);
+        r_one = 0;
         rvalid <= 1;
         rdata  <= mem.exists(idx) ? mem[idx] : {8{32'hDEAD_BEEF}};
         rresp  <= r_q[0].resp;
@@ -435,8 +471,10 @@ module tb_ref;
   end
 
   // FILL STREAM
-  // The counts restart with each decision, since the fill starts with it. A line is filled when
-  // the beat of its last word arrives, and a stop beat names the first line not filled.
+  // The counts and the buffer read restart with each decision, since the fill starts with it and
+  // can run on after the frame's last write beat. A line is filled when the beat of its last word
+  // arrives, and a stop beat names the first line not filled.
+  int fill_rd_buf = 1;
   int fill_checked = 0;
   int fill_lines = 0;
   int fill_stops = 0;
@@ -457,10 +495,8 @@ module tb_ref;
       fill_stop_cycle = cycle;
     end else if (rst_n && ref_fill_valid) begin
       logic [255:0] exp_word;
-      int rd_buf;
-      rd_buf = (frame_no % 2) ? 0 : 1;
       for (int i = 0; i < 16; i++)
-      exp_word[16*i+:16] = compand(pix[rd_buf][ref_fill_line][16*ref_fill_word+i]);
+      exp_word[16*i+:16] = compand(pix[fill_rd_buf][ref_fill_line][16*ref_fill_word+i]);
       if (!cur_use) fail("fill beat in a frame without reference");
       else if (ref_fill_data != exp_word)
         fail($sformatf("fill data line %0d word %0d", ref_fill_line, ref_fill_word));
@@ -469,6 +505,7 @@ module tb_ref;
       fill_checked++;
     end
     if (rst_n && ref_dec_valid && !dec_valid_q) begin
+      fill_rd_buf = (frame_no % 2) ? 0 : 1;
       fill_lines = 0;
       fill_stops = 0;
       fill_stop_line = -1;
@@ -538,10 +575,11 @@ module tb_ref;
 
   // WRITE BLOCK MONITOR
   // Applies the blocked-cycle rule of the write watchdog to the bus. The ledger is counted from
-  // AW and B handshakes. A deadline runs from the cycle after the last W beat of the frame's last
-  // burst, unless a give-up is pending, up to and including the cycle of that burst's B (the B
-  // that empties the ledger as it stood when the deadline started) or of the expiry. Events reach ref_ev two cycles after their cause, so each cycle is judged two cycles
-  // late together with the events of the current cycle.
+  // AW and B handshakes. A deadline runs from the cycle after the later of the last W beat and the
+  // AW handshake of the frame's last burst, unless a give-up is pending, up to and including the
+  // cycle of that burst's B (the B that empties the ledger as it stood when the deadline started)
+  // or of the expiry. Events reach ref_ev two cycles after their cause, so each cycle is judged
+  // two cycles late together with the events of the current cycle.
   typedef struct {
     bit moving;
     bit offered;
@@ -552,6 +590,7 @@ module tb_ref;
   } wb_sample_t;
   wb_sample_t wb_hist[$];
   logic [31:0] wb_aw_addr[$];
+  int wb_w_ends = 0;  // bursts whose last W beat came before their AW handshake
   int wb_out = 0;
   bit wb_tail_q = 0;
   bit wb_dl = 0;
@@ -579,6 +618,7 @@ module tb_ref;
     if (!rst_n) begin
       wb_hist.delete();
       wb_aw_addr.delete();
+      wb_w_ends = 0;
       wb_out = 0;
       wb_tail_q = 0;
       wb_dl = 0;
@@ -600,10 +640,12 @@ module tb_ref;
         aw_count++;
         if (awaddr >= aw_lo && awaddr <= aw_hi) aw_in_range++;
       end
-      if (wvalid && wready && wlast && wb_aw_addr.size() != 0) begin
+      if (wvalid && wready && wlast) wb_w_ends++;
+      while (wb_w_ends != 0 && wb_aw_addr.size() != 0) begin
         logic [31:0] a;
         a = wb_aw_addr.pop_front();
-        smp.tail_w = (a == tail_addr());
+        wb_w_ends--;
+        if (a == tail_addr()) smp.tail_w = 1;
       end
       wb_out += int'(awvalid && awready) - int'(smp.b);
       wb_hist.push_back(smp);
@@ -636,6 +678,113 @@ module tb_ref;
         wb_tail_q = smp.tail_w;
         wb_run_prev = wb_run;
         wb_checked++;
+      end
+    end
+  end
+
+  // READ WAIT MONITOR
+  // Applies the read watchdog rule to the bus. A cycle waits when an AR is offered or reads are
+  // outstanding and neither an AR handshake nor an R beat happens, and the expiry is the cycle
+  // in which the waiting run reaches the limit, with no give-up pending. The give-up lasts until
+  // no AR is offered or outstanding. Each cycle is judged two cycles late against EV_RD_WDOG.
+  int rw_out = 0;
+  int rw_run = 0;
+  bit rw_pending = 0;
+  bit rw_hist[$];
+  int rw_fires = 0;
+  longint rw_expiry = -1;  // last expiry
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rw_hist.delete();
+      rw_out = 0;
+      rw_run = 0;
+      rw_pending = 0;
+    end else begin
+      bit waiting;
+      bit fire;
+      int limit;
+      limit = (dut.ctx_rd_wdog_q == 0) ? 1 : int'(dut.ctx_rd_wdog_q);
+      waiting = (arvalid || rw_out != 0) && !(arvalid && arready) && !(rvalid && rready);
+      rw_run = waiting ? rw_run + 1 : 0;
+      fire = waiting && rw_run >= limit && !rw_pending;
+      if (fire) begin
+        rw_fires++;
+        rw_expiry = cycle;
+      end
+      rw_pending = fire || (rw_pending && (rw_out != 0 || arvalid));
+      rw_out += int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      rw_hist.push_back(fire);
+      if (rw_hist.size() > 2) begin
+        bit want;
+        want = rw_hist.pop_front();
+        if (want && !ref_ev[2]) fail("read path waited out its watchdog without EV_RD_WDOG");
+        if (!want && ref_ev[2]) fail("EV_RD_WDOG without the read path waiting out its watchdog");
+      end
+    end
+  end
+
+  // READ ABORT MONITOR
+  // Records, while armed, the decision cycle, the first read error beat, the first AR offered
+  // with its address and handshake, new ARs after the decision, band writes and stop beats.
+  bit ra_on = 0;
+  longint ra_dec;
+  longint ra_err;
+  longint ra_wdog_ev;
+  int ra_ar_dropped;
+  longint ra_ar_first;
+  longint ra_ar_hs;
+  logic [31:0] ra_ar_addr;
+  logic [31:0] ra_ar_hs_addr;
+  int ra_new_ar;
+  int ra_new_ar_after_dec;
+  int ra_fill;
+  int ra_stops;
+  longint ra_stop_cycle;
+  int ra_stop_line;
+  logic ra_ar_held = 0;
+
+  task automatic ra_arm();
+    ra_dec = -1;
+    ra_err = -1;
+    ra_wdog_ev = -1;
+    ra_ar_dropped = 0;
+    ra_ar_first = -1;
+    ra_ar_hs = -1;
+    ra_new_ar = 0;
+    ra_new_ar_after_dec = 0;
+    ra_fill = 0;
+    ra_stops = 0;
+    ra_stop_cycle = -1;
+    ra_stop_line = -1;
+    ra_on = 1;
+  endtask
+
+  always @(posedge clk) begin
+    ra_ar_held <= arvalid && !arready;
+    if (rst_n && ra_on) begin
+      if (dut.ref_dec_go && ra_dec < 0) ra_dec = cycle;
+      if (rvalid && rready && rresp[1] && ra_err < 0) ra_err = cycle;
+      if (ref_ev[2] && ra_wdog_ev < 0) ra_wdog_ev = cycle;
+      if (ra_ar_first >= 0 && ra_ar_hs < 0 && !arvalid) ra_ar_dropped++;
+      if (arvalid && !ra_ar_held) begin
+        ra_new_ar++;
+        if (ra_dec >= 0) ra_new_ar_after_dec++;
+        if (ra_ar_first < 0) begin
+          ra_ar_first = cycle;
+          ra_ar_addr  = araddr;
+        end
+      end
+      if (arvalid && arready && ra_ar_hs < 0) begin
+        ra_ar_hs = cycle;
+        ra_ar_hs_addr = araddr;
+      end
+      if (ref_fill_valid && ref_fill_word == FillStop) begin
+        ra_stops++;
+        ra_stop_cycle = cycle;
+        ra_stop_line  = int'(ref_fill_line);
+      end else if (ref_fill_valid) begin
+        ra_fill++;
       end
     end
   end
@@ -897,8 +1046,11 @@ module tb_ref;
   // One frame whose fill is abandoned while the walk keeps deciding reads: either R hangs from
   // the fill start and the watchdog (limit) expires, or the first R beat carries SLVERR. The
   // responder takes every AR at once and answers after a fixed latency, so the walk decides a
-  // read every other cycle and the sweep over limit and latency moves the abandon onto such a
-  // cycle. The frame before restarts, so nothing is in flight when the fill starts.
+  // read every other cycle. Every AR handshake restarts the watchdog count, so a limit of 1 (or
+  // 0) expires in the cycle after the first handshake, in which the walk decides its next read,
+  // and larger limits expire once the walk has stopped. For SLVERR the sweep over latency moves
+  // the error beat onto a decision cycle. The frame before restarts, so nothing is in flight when
+  // the fill starts.
   task automatic abandon_case(cfg_t c, bit use_wdog, int limit, int latency);
     cfg_t ct;
     bit use_ref;
@@ -908,6 +1060,7 @@ module tb_ref;
     int stops;
     int stop_line;
     longint stop_cycle;
+    int fires_before;
     ct = c;
     if (use_wdog) ct.rd_wdog = limit;
     run_frame(c, ct, 0, use_ref);
@@ -930,6 +1083,7 @@ module tb_ref;
     ab_last_new_ar = -1;
     ab_fill = 0;
     ab_on = 1;
+    fires_before = rw_fires;
     if (use_wdog)
       fork
         begin
@@ -956,12 +1110,10 @@ module tb_ref;
     if (ab_first_ar < 0) fail("abandoned fill issued no read");
     if (use_wdog) begin
       if (ev_count[2] - ev_before[2] != 1) fail("EV_RD_WDOG count in a read cycle");
-      // The watchdog expires at the end of cycle first AR + limit, so a read decided then or later
-      // would appear after that cycle.
-      if (ab_last_new_ar > ab_first_ar + limit)
-        fail($sformatf(
-             "AR %0d cycles after the first read, watchdog %0d", ab_last_new_ar - ab_first_ar, limit
-             ));
+      if (rw_fires - fires_before != 1) fail("read watchdog expiries in a read cycle");
+      // No read is decided in the expiry cycle, so none appears after it.
+      if (ab_last_new_ar > rw_expiry)
+        fail($sformatf("AR %0d cycles after the read watchdog expiry", ab_last_new_ar - rw_expiry));
     end else begin
       if (ev_count[0] - ev_before[0] != 1) fail("EV_RD_ERR count in a read cycle");
       if (ab_err_cycle < 0) fail("no error beat");
@@ -973,11 +1125,8 @@ module tb_ref;
     // watchdog expiry.
     if (stops != 1 || stop_line != 0)
       fail($sformatf("abandoned fill: %0d stop beats, line %0d", stops, stop_line));
-    else if (use_wdog && stop_cycle != ab_first_ar + limit + 1)
-      fail(
-          $sformatf(
-          "stop beat %0d cycles after the first read, watchdog %0d", stop_cycle - ab_first_ar, limit
-          ));
+    else if (use_wdog && stop_cycle != rw_expiry + 1)
+      fail($sformatf("stop beat %0d cycles after the read watchdog expiry", stop_cycle - rw_expiry));
     else if (!use_wdog && stop_cycle != ab_err_cycle + 1)
       fail($sformatf("stop beat %0d cycles after the error beat", stop_cycle - ab_err_cycle));
     if (ref_buf_valid != 2'b00) fail("buffers valid after an abandoned fill");
@@ -989,6 +1138,234 @@ module tb_ref;
     lat_min = 100;
     lat_max = 400;
     stall_pct = 20;
+  endtask
+
+  // AR NEVER ACCEPTED
+  // ARREADY is held low from before the frame's first AR and no read is outstanding, so only the
+  // offered AR keeps the read path waiting. The AR stays offered until ARREADY returns, some
+  // cycles after EV_RD_WDOG, and its data is discarded.
+  task automatic ar_refused_case(cfg_t c, int limit);
+    cfg_t ct;
+    bit use_ref;
+    int ev_before[6];
+    int fires_before;
+    ct = c;
+    ct.rd_wdog = limit;
+    run_frame(c, c, 0, use_ref);
+    hold_next_fs = 1;
+    run_frame(c, c, 0, use_ref);
+    hold_next_fs = 0;
+    expect_use("frame before an AR never accepted", use_ref, 1);
+    while (rw_out != 0 || arvalid) @(negedge clk);
+
+    hang_ar = 1;
+    ev_before = ev_count;
+    fires_before = rw_fires;
+    cur_fail_line = 0;
+    skip_mc = 1;
+    ra_arm();
+    fork
+      begin
+        longint t0;
+        t0 = cycle;
+        while (ra_wdog_ev < 0 && cycle - t0 < limit + 2000) @(negedge clk);
+        @(negedge clk);
+        if (ref_buf_valid != 2'b00) fail("buffers valid after the read watchdog with an AR refused");
+        repeat (50) @(negedge clk);
+        hang_ar = 0;
+      end
+    join_none
+    pulse_fs(frame_no, ct);
+    run_frame(ct, c, 0, use_ref);
+    expect_use("frame whose AR is never accepted", use_ref, 1);
+    wait (hang_ar == 0);
+    while (rw_out != 0 || arvalid) @(negedge clk);
+    repeat (10) @(negedge clk);
+    ra_on = 0;
+    skip_mc = 0;
+    cur_fail_line = -1;
+
+    // The first offered cycle is the first waiting one, so the expiry is limit - 1 cycles later.
+    if (ra_ar_first < 0) begin
+      fail("AR refused: no AR offered");
+    end else begin
+      if (ev_count[2] - ev_before[2] != 1 || rw_fires - fires_before != 1)
+        fail($sformatf("AR refused: %0d EV_RD_WDOG", ev_count[2] - ev_before[2]));
+      else if (ra_wdog_ev != ra_ar_first + limit + 1)
+        fail($sformatf("AR refused: EV_RD_WDOG %0d cycles after the AR, watchdog %0d",
+                       ra_wdog_ev - ra_ar_first, limit));
+      if (ra_stops != 1 || ra_stop_line != 0 || ra_stop_cycle != ra_ar_first + limit)
+        fail($sformatf("AR refused: %0d stop beats, line %0d, %0d cycles after the AR", ra_stops,
+                       ra_stop_line, ra_stop_cycle - ra_ar_first));
+      if (ra_new_ar != 1 || ra_ar_dropped != 0)
+        fail($sformatf("AR refused: %0d ARs offered, withdrawn in %0d cycles", ra_new_ar,
+                       ra_ar_dropped));
+      if (ra_ar_hs <= ra_wdog_ev || ra_ar_hs_addr != ra_ar_addr)
+        fail("AR refused: the offered AR was not the one accepted after the give-up");
+      if (ra_fill != 0) fail($sformatf("AR refused: %0d band writes", ra_fill));
+    end
+    if (ref_buf_valid != 2'b00) fail("buffers valid after a frame with an AR refused");
+    $display("[%0d] AR refused: EV_RD_WDOG %0d cycles after the AR was offered, accepted %0d later",
+             cycle, ra_wdog_ev - ra_ar_first, ra_ar_hs - ra_wdog_ev);
+
+    run_frame(c, c, 0, use_ref);
+    expect_use("after an AR never accepted", use_ref, 0);
+    run_frame(c, c, 0, use_ref);
+    expect_use("two frames after an AR never accepted", use_ref, 1);
+  endtask
+
+  // AWREADY AFTER WVALID
+  // The subordinate raises AWREADY only in a cycle after it has seen a W beat of that burst
+  // offered, as AXI allows. A manager whose W waits for AWREADY deadlocks on it.
+  task automatic aw_after_w_case(cfg_t c);
+    bit use_ref;
+    int ev_before[6];
+    ev_before = ev_count;
+    aw_after_w_taken = 0;
+    aw_after_w = 1;
+    run_frame(c, c, 0, use_ref);
+    run_frame(c, c, 0, use_ref);
+    expect_use("after a frame written with AWREADY after WVALID", use_ref, 1);
+    run_frame(c, c, 0, use_ref);
+    expect_use("second frame with AWREADY after WVALID", use_ref, 1);
+    repeat (2000) @(negedge clk);
+    aw_after_w = 0;
+    check_dram(0, c);
+    check_dram(1, c);
+    if (ev_count[3] != ev_before[3] || ev_count[4] != ev_before[4] || ev_count[1] != ev_before[1])
+      fail("AWREADY after WVALID: write event");
+    if (aw_after_w_taken == 0) fail("AWREADY after WVALID: no W beat taken before its AW");
+    $display("[%0d] AWREADY after WVALID: %0d AWs accepted after W beats of their burst", cycle,
+             aw_after_w_taken);
+  endtask
+
+  // ABORT AROUND A FILL START
+  // Frame A uses its reference and sends no MC request, and its R beats hang from its fill
+  // start, so its writes complete with all its reads outstanding. Frame B is then opened, and
+  // the read watchdog expiry or the release of one SLVERR beat of A's first burst is moved across
+  // B's decision cycle d one cycle at a time by k. B's fill starts in d+1. An abort up to d is
+  // A's, one in d+1 fails B's fill at line 0 before any AR, and later B's running fill fails,
+  // except that an error beat after d+1 belongs to A's abandoned fill and is discarded. The
+  // frame before A must have been run with hold_next_fs set, and so is frame C after B.
+  localparam int SaWdog = 600;
+  int sa_pos;  // abort cycle minus frame B's decision cycle
+
+  task automatic start_abort_case(cfg_t c, bit use_wdog, int k);
+    cfg_t ct;
+    bit use_ref;
+    bit b_fails;
+    bit b_valid;
+    int ev_before[6];
+    int par_b;
+    int rd_buf;
+    longint abort_cycle;
+    int fires_before;
+    ct = c;
+    ct.rd_wdog = use_wdog ? SaWdog : 30000;
+    fires_before = rw_fires;
+    lat_min = 20;
+    lat_max = 20;
+    stall_pct = 0;
+    while (rw_out != 0 || arvalid) @(negedge clk);
+    hang_r = 1;
+    rd_buf = (frame_no % 2) ? 0 : 1;
+    if (!use_wdog) begin
+      rd_err_lo = rd_buf ? c.base_b : c.base_a;
+      rd_err_hi = rd_err_lo + 32'(c.width * 2 - 1);
+    end
+    skip_mc = 1;
+    pulse_fs(frame_no, ct);
+    run_frame(ct, ct, 0, use_ref);
+    expect_use("frame A, reads hang", use_ref, 1);
+    while (aw_q.size() != 0 || b_q.size() != 0 || awvalid || wvalid || bvalid) @(negedge clk);
+    repeat (5) @(negedge clk);
+    if (ref_buf_valid != 2'b11 || rw_fires != fires_before)
+      fail("fill start abort: buffers not valid or reads aborted before frame B");
+
+    ev_before = ev_count;
+    par_b = frame_no % 2;
+    ra_arm();
+    if (use_wdog) begin
+      if (rw_run >= SaWdog - k) fail("fill start abort: watchdog too close before frame B");
+      while (rw_run < SaWdog - k) @(negedge clk);
+    end
+    cfg_bank[par_b] = pack_cfg(ct);
+    fork
+      begin
+        ing_fs_valid  = 1;
+        ing_fs_parity = par_b[0];
+        @(negedge clk);
+        ing_fs_valid = 0;
+      end
+      begin
+        if (!use_wdog) begin
+          repeat (k) @(negedge clk);
+          r_one = 1;
+        end
+      end
+    join
+    fork
+      begin
+        longint t0;
+        t0 = cycle;
+        while ((ra_dec < 0 || (use_wdog ? ra_wdog_ev : ra_err) < 0) && cycle - t0 < 100)
+          @(negedge clk);
+        abort_cycle = use_wdog ? rw_expiry : ra_err;
+        sa_pos = (ra_dec < 0 || abort_cycle < 0) ? 99 : int'(abort_cycle - ra_dec);
+        b_fails = use_wdog ? (sa_pos >= 1) : (sa_pos == 1);
+        cur_fail_line = b_fails ? 0 : -1;
+        repeat (3) @(negedge clk);
+        if (sa_pos <= 1 || use_wdog)
+          if (ref_buf_valid != 2'b00) fail("fill start abort: buffers valid after the abort");
+        repeat (30) @(negedge clk);
+        hang_r = 0;
+        r_one = 0;
+        rd_err_lo = 32'hFFFF_FFFF;
+        rd_err_hi = 0;
+      end
+    join_none
+    run_frame(ct, c, 0, use_ref);
+    wait (hang_r == 0);
+    while (rw_out != 0 || arvalid) @(negedge clk);
+    while (aw_q.size() != 0 || b_q.size() != 0 || awvalid || wvalid || bvalid) @(negedge clk);
+    repeat (10) @(negedge clk);
+    ra_on = 0;
+    skip_mc = 0;
+    cur_fail_line = -1;
+    lat_min = 100;
+    lat_max = 400;
+    stall_pct = 20;
+
+    b_valid = (sa_pos <= 0) || (!use_wdog && sa_pos >= 2);
+    $display("[%0d] %s %0d cycles after the decision of frame B (k %0d)", cycle,
+             use_wdog ? "read watchdog expiry" : "read error beat", sa_pos, k);
+    if (sa_pos == 99) begin
+      fail("fill start abort: no decision or no abort");
+    end else begin
+      expect_use(use_wdog ? "frame B, read watchdog near its fill start" :
+                            "frame B, read error near its fill start", use_ref, sa_pos >= 1);
+      if (ev_count[use_wdog ? 2 : 0] - ev_before[use_wdog ? 2 : 0] != ((use_wdog || sa_pos <= 1) ? 1 : 0))
+        fail($sformatf("fill start abort at %0d: %0d events", sa_pos,
+                       ev_count[use_wdog ? 2 : 0] - ev_before[use_wdog ? 2 : 0]));
+      if (!use_wdog && sa_pos >= 2) begin
+        if (ra_stops != 0) fail($sformatf("discarded error beat at %0d: stop beat", sa_pos));
+        if (ra_new_ar_after_dec == 0) fail($sformatf("discarded error beat at %0d: no AR", sa_pos));
+      end else begin
+        if (ra_stops != 1 || ra_stop_line != 0 || ra_stop_cycle != abort_cycle + 1)
+          fail($sformatf("fill start abort at %0d: %0d stop beats, line %0d, %0d cycles after it",
+                         sa_pos, ra_stops, ra_stop_line, ra_stop_cycle - abort_cycle));
+        if (ra_new_ar_after_dec != 0)
+          fail($sformatf("fill start abort at %0d: %0d ARs after the decision", sa_pos,
+                         ra_new_ar_after_dec));
+      end
+      if (ref_buf_valid[par_b] != b_valid)
+        fail($sformatf("fill start abort at %0d: frame B's buffer valid %0b", sa_pos,
+                       ref_buf_valid[par_b]));
+    end
+
+    pulse_fs(frame_no, c);
+    run_frame(c, c, 0, use_ref);
+    expect_use("frame C after a fill start abort", use_ref, b_valid);
   endtask
 
   task automatic do_reset(int cycles);
@@ -1537,7 +1914,7 @@ module tb_ref;
       cs.pitch = 512;
       run_frame(c, cs, 0, use_ref);
       ab_hit = 0;
-      for (int i = 0; i < 4; i++) abandon_case(cs, 1, 6 + i, 20);
+      for (int i = 0; i < 4; i++) abandon_case(cs, 1, i, 20);
       hits = ab_hit;
       $display("[%0d] read watchdog in a read cycle: %0d of 4 frames", cycle, hits);
       if (hits == 0) fail("no watchdog expiry in a read cycle");
@@ -1545,6 +1922,27 @@ module tb_ref;
       for (int i = 0; i < 4; i++) abandon_case(cs, 0, 0, 8 + i);
       $display("[%0d] read error in a read cycle: %0d of 4 frames", cycle, ab_hit);
       if (ab_hit == 0) fail("no read error in a read cycle");
+
+      ar_refused_case(cs, 40);
+      aw_after_w_case(cs);
+
+      // The sweep must put the abort into B's decision cycle, its fill start cycle and the cycle
+      // after.
+      hold_next_fs = 1;
+      run_frame(cs, cs, 0, use_ref);
+      for (int w = 0; w < 2; w++) begin
+        bit hit[3];
+        hit = '{0, 0, 0};
+        for (int k = 0; k < 5; k++) begin
+          start_abort_case(cs, w == 0, (w == 0) ? k + 2 : k);
+          if (sa_pos >= 0 && sa_pos <= 2) hit[sa_pos] = 1;
+        end
+        if (!hit[0] || !hit[1] || !hit[2])
+          fail($sformatf("%s sweep missed the decision (%0b), fill start (%0b) or next cycle (%0b)",
+                         (w == 0) ? "read watchdog" : "read error", hit[0], hit[1], hit[2]));
+      end
+      hold_next_fs = 0;
+      pulse_fs(frame_no, cs);
       run_frame(cs, c, 0, use_ref);
     end
 
