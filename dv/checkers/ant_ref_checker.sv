@@ -282,9 +282,11 @@ module ant_ref_checker (
   ap_ar_valid_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !ar_held_q |-> ctx_use_q && ref_valid_q[!ctx_par_q]);
+  // An AR offered at a read give-up can still wait for ARREADY when the next frame's decision
+  // changes the context, so each AR is checked when it is first offered.
   ap_ar_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> m_axi_araddr >= ctx_base_rd_q
+    m_axi_arvalid && !ar_held_q |-> m_axi_araddr >= ctx_base_rd_q
       && m_axi_araddr < ctx_base_rd_q + {20'd0, ctx_height_q} * {16'd0, ctx_pitch_q});
 
   // NOTHING NEW AFTER A GIVE-UP OR A READ ABORT

@@ -173,11 +173,12 @@ module tb_ref;
 
   // ERRORS
   int errors = 0;
+  int max_errors = 20;
 
   task automatic fail(string msg);
     errors++;
     $display("[%0d] ERROR %s", cycle, msg);
-    if (errors > 20) begin
+    if (errors > max_errors) begin
       $display("TEST FAILED (too many errors)");
       $finish;
     end
@@ -1392,6 +1393,7 @@ module tb_ref;
     bit   [3:0] wr_block_cases;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("wr_block=%b", wr_block_cases)) wr_block_cases = 4'b1111;
+    void'($value$plusargs("max_errors=%d", max_errors));
     void'($urandom(seed));
     c.width = 320;
     c.height = 48;
