@@ -65,7 +65,7 @@ We take the write stream (``tnr_wr_*``) at up to one beat per clock. Four beats 
 
 - A line is cut into bursts of 16 words from its start, and the last burst takes the remaining W/16 mod 16 words (or 16). Every burst starts on a 512-byte boundary, so it never crosses 4 KB.
 - Bursts leave in line order, and within a line in address order. AWID is 0, AWSIZE 5, AWBURST INCR, AWCACHE 0011 and AWPROT 000.
-- An AW is issued only when all its words are in the write buffer. Its W beats are queued in the same cycle, so WVALID never waits for AWREADY and AWVALID never waits for WREADY: the W beats of a burst may be offered before, with or after its AW handshake. One AW is offered at a time, and the next burst's AW and W beats are queued only after its AW handshake, so the W beats never run more than one burst ahead of the AW handshakes. The W beats of a burst are in order, with WLAST on the last one. W beats of different bursts never interleave and follow the order of the AWs.
+- An AW is issued only when all its words are in the write buffer. Its W beats are queued in the same cycle, so the AW of a burst never waits for its own W handshakes, nor its W beats for its AW handshake. The W beats of a burst may be offered before, with or after its AW handshake. One AW is offered at a time, and the next burst's AW and W beats are queued only after its AW handshake, so the W beats never run more than one burst ahead of the AW handshakes. The W beats of a burst are in order, with WLAST on the last one. W beats of different bursts never interleave and follow the order of the AWs.
 - WSTRB is all ones, except for beats read from the write buffer after a write watchdog give-up, which carry WSTRB zero (their data is no longer wanted, but the accepted AW is still owed its beats).
 - At most 16 write bursts wait for their B response. We keep them in the write ledger from the AW handshake to their B, whichever frame they belong to, so the ledger is full when AW handshakes outnumber B handshakes by 16. BREADY is high from cycle t0+3 of the block's Reset section.
 - ``ref_wr_ready`` is low while the write buffer has no room, and on the SOF beat of frame n until we have made frame n's decision.
@@ -141,7 +141,7 @@ Errors and watchdogs
      - EV_B_DEADLINE
      - The frame's writes count as completed, so the next decision can go ahead. Its remaining B responses are discarded when they arrive and keep their ledger entries until then. The frame's buffer stays invalid.
 
-The read path waits in a cycle with no AR handshake and no R beat in which an AR is offered (ARVALID high) or reads are outstanding. An AR that the subordinate never accepts is therefore bounded by RD_WDOG as an R beat that never comes is.
+The read path waits in a cycle without an R beat in which reads are outstanding, or in which none is outstanding and an offered AR (ARVALID high) is not accepted. An AR that the subordinate never accepts is therefore bounded by RD_WDOG as an R beat that never comes is, and AR handshakes do not restart the count while reads are outstanding.
 
 The write path is blocked in a cycle with no AW or W handshake in which either
 

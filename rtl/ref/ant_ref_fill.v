@@ -295,10 +295,10 @@ module ant_ref_fill (
   end
 
   // WATCHDOG
-  // An AR that waits for ARREADY is a wait on the bus as much as an outstanding read, so a cycle
-  // counts while either is there and neither an R beat nor an AR handshake moves.
+  // An AR that waits for ARREADY with nothing outstanding counts as well. AR handshakes do not
+  // restart the count while reads are outstanding, or a dead R channel would last 16 of them.
   reg [ANT_CFG_WDOG_W-1:0] rd_wdog_cnt_q;
-  wire rd_waiting = ((fl_count != {REF_LEDGER_CNT_W{1'b0}}) || fl_arvalid_q) && !rd_hs && !fl_ar_hs;
+  wire rd_waiting = !rd_hs && ((fl_count != {REF_LEDGER_CNT_W{1'b0}}) || (fl_arvalid_q && !fl_ar_hs));
   wire [ANT_CFG_WDOG_W-1:0] rd_wdog_limit = (ctx_rd_wdog == {ANT_CFG_WDOG_W{1'b0}}) ? 16'd1 : ctx_rd_wdog;
   wire [ANT_CFG_WDOG_W:0] rd_wdog_next = {1'b0, rd_wdog_cnt_q} + 17'd1;
   wire rd_wdog_fire = rd_waiting && !fill_giveup_q && (rd_wdog_next >= {1'b0, rd_wdog_limit});
