@@ -25,6 +25,22 @@ typedef struct {
   bit [1:0] resp;
 } ant_window_t;
 
+// READ GIVE-UP AS THE MANAGER PORT SHOWED IT
+typedef struct {
+  longint expiry;
+  longint last_beat;  // last R beat before the expiry, -1 for none
+  longint ended;  // cycle of the last owed R beat, -1 while the give-up lasts
+} ant_giveup_t;
+
+// ONE OUTCOME OF A FRAME'S DECISION
+typedef struct {
+  bit use_ref;
+  int fail_line;  // line at which a give-up fails the fill, -1 for none, -2 not known
+  bit aborted;  // a give-up fell in the frame's own read window
+  longint first;  // decision cycles that give this outcome
+  longint last;
+} ant_ref_outcome_t;
+
 // Buffer validity, the per-frame reference decision and the expected DRAM traffic.
 class ant_model_ref;
   bit valid[2];
@@ -38,6 +54,12 @@ class ant_model_ref;
   ant_window_t rd_windows[$];
   ant_window_t wr_windows[$];
 
+  // Read give-ups, and the fill start cycles that the frame writing each buffer may have had
+  ant_giveup_t giveups[$];
+  longint last_beat;
+  longint writer_fill_first[2];
+  longint writer_fill_last[2];
+
   function new();
     reset();
   endfunction
@@ -45,6 +67,10 @@ class ant_model_ref;
   function void reset();
     valid[0] = 0;
     valid[1] = 0;
+    giveups.delete();
+    last_beat = -1;
+    writer_fill_first = '{0, 0};
+    writer_fill_last = '{0, 0};
   endfunction
 
   function void invalidate_all();
@@ -71,6 +97,91 @@ class ant_model_ref;
     return valid[other] && rec_width[other] == c.width && rec_height[other] == c.height &&
         rec_base[other] == c.base[other] && rec_pitch[other] == c.pitch &&
         rec_frac[other] == c.frac && !c.restart;
+  endfunction
+
+  // READ PORT AT ONE EDGE
+  // The give-up ends in the cycle of the last owed R beat.
+  function void read_edge(longint cycle, bit beat, bit expiry, bit over);
+    if (over && giveups.size() > 0 && giveups[$].ended < 0) giveups[$].ended = cycle;
+    if (expiry) giveups.push_back('{cycle, last_beat, -1});
+    if (beat) last_beat = cycle;
+  endfunction
+
+  // DECISION IN A GIVEN CYCLE
+  // d is the decision cycle and s the fill start cycle of the frame that wrote the buffer read.
+  // Any expiry from s up to d leaves that buffer invalid, either as the writer's own abort or as
+  // the clear of both buffers, and one in d itself restarts the frame. Where the give-up ends in
+  // d the specification leaves open whether it still counts, so end_pending picks the side.
+  function ant_ref_outcome_t outcome_at(ant_cfg c, bit parity, longint d, longint s,
+                                        bit end_pending);
+    ant_ref_outcome_t o;
+    bit aborted_since = 0;
+    bit pending = 0;
+    o.fail_line = -1;
+    o.aborted = 0;
+    o.first = d;
+    o.last = d;
+    foreach (giveups[i]) begin
+      if (giveups[i].expiry >= s && giveups[i].expiry <= d) aborted_since = 1;
+      if (giveups[i].expiry <= d && (giveups[i].ended < 0 || giveups[i].ended > d ||
+                                     (giveups[i].ended == d && end_pending)))
+        pending = 1;
+    end
+    o.use_ref = decide(c, parity) && !aborted_since && !pending;
+
+    // An expiry from the fill start cycle d + 1 on is the frame's own. Its fill beats come after
+    // its first AR, so with no R beat after d + 1 nothing was filled and the fill fails at line 0.
+    foreach (giveups[i]) begin
+      if (giveups[i].expiry <= d) continue;
+      o.aborted = 1;
+      if (o.use_ref && o.fail_line == -1) o.fail_line = giveups[i].last_beat <= d + 1 ? 0 : -2;
+    end
+    return o;
+  endfunction
+
+  // Cycles at which the outcome may change, inside [first, last]
+  function void candidates(longint first, longint last, ref longint list[$]);
+    longint t[6];
+    list.delete();
+    list.push_back(first);
+    if (last != first) list.push_back(last);
+    foreach (giveups[i]) begin
+      t = '{giveups[i].expiry - 1, giveups[i].expiry, giveups[i].expiry + 1, giveups[i].ended - 1,
+            giveups[i].ended, giveups[i].ended + 1};
+      foreach (t[k]) if (t[k] > first && t[k] < last) list.push_back(t[k]);
+    end
+  endfunction
+
+  // EVERY OUTCOME THE SPECIFICATION ALLOWS
+  // The ports bound frame n's decision to [first, last]. Outcomes are listed once, each with the
+  // range of decision cycles that gives it.
+  function void outcomes(ant_cfg c, bit parity, longint first, longint last,
+                         ref ant_ref_outcome_t list[$]);
+    longint decisions[$];
+    longint starts[$];
+    ant_ref_outcome_t o;
+    bit found;
+    list.delete();
+    candidates(first, last, decisions);
+    candidates(writer_fill_first[!parity], writer_fill_last[!parity], starts);
+    foreach (decisions[i])
+    foreach (starts[j])
+    for (int side = 0; side < 2; side++) begin
+      if (starts[j] > decisions[i]) continue;
+      o = outcome_at(c, parity, decisions[i], starts[j], side[0]);
+      found = 0;
+      foreach (list[k])
+      if (list[k].use_ref == o.use_ref && list[k].fail_line == o.fail_line &&
+          list[k].aborted == o.aborted) begin
+        found = 1;
+        if (o.first < list[k].first) list[k].first = o.first;
+        if (o.last > list[k].last) list[k].last = o.last;
+      end
+      if (!found) list.push_back(o);
+    end
+
+    // A decision before every fill start candidate still has the buffer's own validity.
+    if (list.size() == 0) list.push_back(outcome_at(c, parity, first, first, 0));
   endfunction
 
   // FIRST FILL LINE WITH A READ ERROR, -1 FOR NONE
@@ -124,7 +235,11 @@ class ant_model_ref;
   endfunction
 
   // BUFFER WRITTEN BY A FRAME
-  function void store(ant_cfg c, bit parity, ant_out_frame o, bit clean);
+  // fill_first and fill_last bound the writer's fill start cycle.
+  function void store(ant_cfg c, bit parity, ant_out_frame o, bit clean, longint fill_first,
+                      longint fill_last);
+    writer_fill_first[parity] = fill_first;
+    writer_fill_last[parity] = fill_last;
     image[parity] = new[c.height];
     for (int y = 0; y < c.height; y++) begin
       image[parity][y] = new[c.width];

@@ -4,6 +4,16 @@ typedef struct {
   bit [31:0] data;
 } ant_apb_write_t;
 
+// FRAME WAITING FOR THE OUTCOME OF ITS DECISION
+class ant_held_frame;
+  ant_ing_frame f;
+  bit [19:0] merged[][];
+  bit unpredictable;
+  bit lost;
+  ant_write_fate_e fate;
+  ant_ref_outcome_t choices[$];
+endclass
+
 // Whole-block model: the testbench's entry points and the per-frame chain.
 class ant_model;
   ant_out_frame out_q[$];
@@ -32,6 +42,17 @@ class ant_model;
   string path_dir;
   int unsigned path_frames;  // output frames so far, not cleared by a reset
 
+  // DECISION TIMING
+  // A frame whose decision may fall on either side of a read give-up has several outcomes. With
+  // outcome_by_test set it waits in held, and the frames after it with it, until the test names
+  // the restart bit the block showed. The flag survives a reset.
+  bit outcome_by_test;
+  ant_held_frame held;
+  longint open_cycle[int unsigned];  // frame start beat
+  bit [31:0] first_address[int unsigned];  // AW address of the frame's first burst
+  longint output_bound[int unsigned];  // decision cycle bounds from the output and the writes
+  longint write_bound[int unsigned];
+
   function new();
     csr = new;
     refm = new;
@@ -52,6 +73,11 @@ class ant_model;
     unpredictable_numbers.delete();
     lost_writes.delete();
     last_processed = -1;
+    held = null;
+    open_cycle.delete();
+    first_address.delete();
+    output_bound.delete();
+    write_bound.delete();
     for (int i = 0; i < ANT_EV_N; i++) ev_cycle[i] = -1;
     out_q.delete();
     ref_q.delete();
@@ -81,6 +107,12 @@ class ant_model;
     cut.path_dir = "";
     cut.cnt = cnt;
     cut.cnt_exact = cnt_exact;
+    cut.held = held;
+    cut.open_cycle = open_cycle;
+    cut.first_address = first_address;
+    cut.output_bound = output_bound;
+    cut.write_bound = write_bound;
+    if (cut.held != null) cut.release_held();
 
     csr = new;
     ing = new(csr);
@@ -130,7 +162,17 @@ class ant_model;
   endfunction
 
   function void bus_edge(ant_bus_edge_t e);
+    bit giveup = bus.rd_giveup;
     bus.edge_seen(e);
+    refm.read_edge(now, e.r, bus.ev[ANT_EV_RD_WDOG] != 0, giveup && !bus.rd_giveup);
+
+    // Writes start after the decision, so the first burst of a frame bounds it.
+    if (e.aw)
+      foreach (first_address[n])
+      if (!write_bound.exists(n) && first_address[n] == e.aw_addr && open_cycle[n] < now) begin
+        write_bound[n] = now - 1;
+        break;
+      end
     for (int i = 0; i < ANT_EV_N; i++) begin
       if (bus.ev[i] != 0) begin
         count(i, bus.ev[i]);
@@ -167,6 +209,7 @@ class ant_model;
   // Frame number is not predictable, so its buffer stays invalid and the next frame restarts.
   function void frame_unpredictable(int unsigned number);
     bit found = 0;
+    if (held != null && held.f.number == number) held.unpredictable = 1;
     foreach (out_q[i])
     if (out_q[i].number == number) begin
       out_q[i].unpredictable = 1;
@@ -174,7 +217,7 @@ class ant_model;
     end
     foreach (ref_q[i]) if (ref_q[i].number == number) ref_q[i].unpredictable = 1;
     if (found) refm.invalidate_all();
-    else unpredictable_numbers.push_back(number);
+    else if (held == null || held.f.number != number) unpredictable_numbers.push_back(number);
     cnt_exact[ANT_EV_RD_ERR] = 0;
     cnt_exact[ANT_EV_WR_ERR] = 0;
   endfunction
@@ -209,6 +252,8 @@ class ant_model;
     if (ing.frame_count != frames_opened) begin
       bus.frame_opened(ing.f.cfg, ing.f.parity);
       frames_opened = ing.frame_count;
+      open_cycle[ing.f.number] = now;
+      first_address[ing.f.number] = ing.f.cfg.base[ing.f.parity];
     end
 
     // The block drops lines of an overflowing pool that the model keeps.
@@ -218,7 +263,7 @@ class ant_model;
       cnt_exact[ANT_EV_LINE_MISSING] = 0;
       cnt_exact[ANT_EV_POOL_FULL] = 0;
     end
-    while (ing.done_q.size() > 0) begin
+    while (held == null && ing.done_q.size() > 0) begin
       f = ing.done_q.pop_front();
       process(f);
     end
@@ -240,41 +285,59 @@ class ant_model;
     $fclose(fd);
   endfunction
 
+  // DECISION WINDOW
+  // ant_ref copies the bank in the cycle after ing_fs_valid, which follows the frame start beat,
+  // so the decision comes two cycles after the beat at the earliest. It precedes the frame's first
+  // output beat and its first write burst. Without either bound it is open upwards.
+  localparam longint UNBOUNDED = 64'd1 << 40;
+
+  function void decision_by(int unsigned number, longint cycle);
+    if (!output_bound.exists(number) || cycle < output_bound[number]) output_bound[number] = cycle;
+  endfunction
+
+  function void decision_window(int unsigned number, output longint first, output longint last);
+    first = open_cycle.exists(number) ? open_cycle[number] + 2 : now;
+    last = first + UNBOUNDED;
+    if (output_bound.exists(number) && output_bound[number] < last) last = output_bound[number];
+    if (write_bound.exists(number) && write_bound[number] < last) last = write_bound[number];
+    if (last < first) last = first;
+  endfunction
+
+  function void forget_before(int unsigned number);
+    int unsigned n;
+    while (open_cycle.first(n) && n + 2 < number) begin
+      open_cycle.delete(n);
+      first_address.delete(n);
+      output_bound.delete(n);
+      write_bound.delete(n);
+    end
+  endfunction
+
   // PER-FRAME CHAIN
   function void process(ant_ing_frame f);
+    ant_held_frame h = new;
     ant_cfg c = f.cfg;
     ant_tables t = f.tables;
-    bit p = f.parity;
-    bit use_ref;
-    bit read_error = 0;
-    bit unpredictable = 0;
-    ant_write_fate_e fate = WRITES_ALL;
-    bit lost = 0;
-    int spatial_row;
-    int error_line;
-    int write_errors;
     int unsigned dpc_static;
     int unsigned dpc_dynamic;
-    bit [19:0] merged[][];
-    bit [15:0] companded[][];
-    bit [15:0] ref_codes[][];
-    int mvx[][];
-    int mvy[][];
-    bit path[][];
-    ant_out_frame o = new;
-    ant_ref_frame r;
+    longint first;
+    longint last;
 
+    h.f = f;
+    h.unpredictable = 0;
+    h.lost = 0;
+    h.fate = WRITES_ALL;
     foreach (unpredictable_numbers[i])
     if (unpredictable_numbers[i] == f.number) begin
-      unpredictable = 1;
+      h.unpredictable = 1;
       unpredictable_numbers.delete(i);
       break;
     end
 
     last_processed = longint'(f.number);
     if (lost_writes.exists(f.number)) begin
-      lost = 1;
-      fate = lost_writes[f.number];
+      h.lost = 1;
+      h.fate = lost_writes[f.number];
       lost_writes.delete(f.number);
     end
 
@@ -283,19 +346,90 @@ class ant_model;
     ant_model_dpc::correct(f, csr.map, dpc_static, dpc_dynamic);
     count(ANT_EV_DPC_STATIC, dpc_static);
     count(ANT_EV_DPC_DYNAMIC, dpc_dynamic);
-    ant_model_mrg::run(c, t, f, merged);
+    ant_model_mrg::run(c, t, f, h.merged);
 
-    use_ref = refm.decide(c, p);
+    decision_window(f.number, first, last);
+    refm.outcomes(c, f.parity, first, last, h.choices);
+    forget_before(f.number);
+    if (h.choices.size() == 1) begin
+      finish(h, h.choices[0]);
+    end else if (outcome_by_test) begin
+      held = h;
+      $display("[%0t] model: frame %0d decided in cycles %0d to %0d has %0d outcomes, waiting for the block's",
+               $time, f.number, first, last, h.choices.size());
+    end else begin
+      $display("[%0t] model: frame %0d decided in cycles %0d to %0d has %0d outcomes, taking the earliest decision",
+               $time, f.number, first, last, h.choices.size());
+      finish(h, earliest(h));
+    end
+  endfunction
+
+  static function ant_ref_outcome_t earliest(ant_held_frame h);
+    ant_ref_outcome_t o = h.choices[0];
+    foreach (h.choices[i]) if (h.choices[i].first < o.first) o = h.choices[i];
+    return o;
+  endfunction
+
+  // OUTCOME NAMED BY THE TEST
+  // Returns how many allowed outcomes carry the restart bit the block showed. The frame goes on
+  // with the only one, or with the first allowed outcome when there is none or several.
+  function int resolve(bit restarted);
+    ant_held_frame h = held;
+    ant_ref_outcome_t pick[$];
+    if (h == null) return 0;
+    foreach (h.choices[i]) if (h.choices[i].use_ref == !restarted) pick.push_back(h.choices[i]);
+    held = null;
+    finish(h, pick.size() == 1 ? pick[0] : h.choices[0]);
+    collect();
+    return pick.size();
+  endfunction
+
+  // A frame still held at a reset goes on unpredictable, with its earliest decision.
+  function void release_held();
+    ant_held_frame h = held;
+    held = null;
+    h.unpredictable = 1;
+    finish(h, earliest(h));
+  endfunction
+
+  function void finish(ant_held_frame h, ant_ref_outcome_t choice);
+    ant_ing_frame f = h.f;
+    ant_cfg c = f.cfg;
+    ant_tables t = f.tables;
+    bit p = f.parity;
+    bit use_ref = choice.use_ref;
+    bit read_error = 0;
+    bit unpredictable = h.unpredictable;
+    int spatial_row;
+    int fail_line = -1;
+    int error_line;
+    int write_errors;
+    bit [15:0] companded[][];
+    bit [15:0] ref_codes[][];
+    int mvx[][];
+    int mvy[][];
+    bit path[][];
+    ant_out_frame o = new;
+    ant_ref_frame r;
+
     if (!use_ref) count(ANT_EV_REF_RESTART, 1);
     if (unpredictable) refm.invalidate_all();
     spatial_row = c.height;
     if (use_ref) begin
+      // A give-up that finds nothing filled leaves no fill beat that could carry an error, and
+      // one that finds part of the frame filled fails it at a line the ports do not show.
       error_line = refm.first_read_error(c, p);
-      if (error_line >= 0) begin
+      if (choice.fail_line >= 0) begin
+        fail_line = choice.fail_line;
+      end else if (choice.fail_line == -2) begin
+        unpredictable = 1;
+        cnt_exact[ANT_EV_RD_ERR] = 0;
+      end else if (error_line >= 0) begin
         read_error = 1;
         count(ANT_EV_RD_ERR, 1);
-        spatial_row = error_line <= 31 ? 0 : 16 * ((error_line - 16) / 16);
+        fail_line = error_line;
       end
+      if (fail_line >= 0) spatial_row = fail_line <= 31 ? 0 : 16 * ((fail_line - 16) / 16);
     end
 
     o.number = f.number;
@@ -308,11 +442,11 @@ class ant_model;
     companded = new[c.height];
     for (int y = 0; y < c.height; y++) begin
       companded[y] = new[c.width];
-      for (int x = 0; x < c.width; x++) companded[y][x] = ant_compand(merged[y][x]);
+      for (int x = 0; x < c.width; x++) companded[y][x] = ant_compand(h.merged[y][x]);
     end
     if (use_ref) ref_codes = refm.image[!p];
     ant_model_me::search(c, use_ref, spatial_row, companded, ref_codes, mvx, mvy);
-    ant_model_tnr::run(c, t, merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix, path);
+    ant_model_tnr::run(c, t, h.merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix, path);
     if (path_dir != "") write_path(path, c.width, c.height);
     path_frames++;
 
@@ -320,11 +454,13 @@ class ant_model;
     r.unpredictable = unpredictable;
     write_errors = refm.write_errors(c, p);
     r.write_error = write_errors != 0;
-    r.fate = fate;
+    r.fate = h.fate;
     count(ANT_EV_WR_ERR, write_errors);
 
-    if (read_error) refm.valid[!p] = 0;
-    refm.store(c, p, o, !f.fault && write_errors == 0 && !read_error && !unpredictable && !lost);
+    if (read_error || choice.fail_line != -1) refm.valid[!p] = 0;
+    refm.store(c, p, o,
+               !f.fault && write_errors == 0 && !read_error && !unpredictable && !h.lost &&
+                   !choice.aborted, choice.first + 1, choice.last + 1);
     count(ANT_EV_FRAME_DONE, 1);
     out_q.push_back(o);
     ref_q.push_back(r);
