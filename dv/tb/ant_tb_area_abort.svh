@@ -159,9 +159,10 @@ class test_abort_fill_start extends test_motion;
   endtask
 
   function string describe(ant_ref_outcome_t o);
-    return $sformatf("%s%s, own window %s, decided %0d to %0d", o.use_ref ? "reference" : "restart",
-                     o.fail_line >= 0 ? $sformatf(" failed at line %0d", o.fail_line) : "",
-                     o.aborted ? "aborted" : "clean", o.first, o.last);
+    string decision = o.use_ref ? "reference" : "restart";
+    string window = o.aborted ? "aborted" : "clean";
+    if (o.fail_line >= 0) decision = $sformatf("%s failed at line %0d", decision, o.fail_line);
+    return $sformatf("%s, own window %s, decided %0d to %0d", decision, window, o.first, o.last);
   endfunction
 
   task position(int offset, bit reset);
@@ -362,10 +363,10 @@ class test_abort_fill_start extends test_motion;
 
     // ONE SWITCH ACROSS THE SWEEP
     foreach (positions[i]) begin
+      string shown = positions[i].restarted ? "restarted" : "kept its reference";
       if (!positions[i].resolved) continue;
       ant_log::info($sformatf("offset %0d: frame 4 %s, %0d outcomes allowed", positions[i].offset,
-                              positions[i].restarted ? "restarted" : "kept its reference",
-                              positions[i].allowed));
+                              shown, positions[i].allowed));
       if (positions[i].restarted) begin
         if (!restarted) first_restart = positions[i].offset;
         restarted = 1;
@@ -378,9 +379,9 @@ class test_abort_fill_start extends test_motion;
       end
     end
     if (!kept || !restarted)
-      ant_log::error($sformatf("the sweep from offset %0d to %0d never %s, so no fill start met the expiry",
-                               first_offset, last_offset, kept ? "restarted frame 4" :
-                                                                 "kept frame 4's reference"));
+      ant_log::error($sformatf("the sweep from offset %0d to %0d %s, so no fill start met the expiry",
+                               first_offset, last_offset,
+                               kept ? "never restarted frame 4" : "never kept frame 4's reference"));
     else
       ant_log::info($sformatf("frame 4 kept its reference up to offset %0d and restarted from offset %0d, so its fill started in the expiry cycle at offset %0d",
                               last_kept, first_restart, last_kept));
