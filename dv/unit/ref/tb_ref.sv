@@ -1287,8 +1287,11 @@ module tb_ref;
     par_b = frame_no % 2;
     ra_arm();
     if (use_wdog) begin
+      longint t0;
+      t0 = cycle;
       if (rw_run >= SaWdog - k) fail("fill start abort: watchdog too close before frame B");
-      while (rw_run < SaWdog - k) @(negedge clk);
+      while (rw_run < SaWdog - k && cycle - t0 < 4 * SaWdog) @(negedge clk);
+      if (rw_run != SaWdog - k) fail("fill start abort: reads of frame A not waiting");
     end
     cfg_bank[par_b] = pack_cfg(ct);
     fork
@@ -1353,8 +1356,8 @@ module tb_ref;
         if (ra_new_ar_after_dec == 0) fail($sformatf("discarded error beat at %0d: no AR", sa_pos));
       end else begin
         if (ra_stops != 1 || ra_stop_line != 0 || ra_stop_cycle != abort_cycle + 1)
-          fail($sformatf("fill start abort at %0d: %0d stop beats, line %0d, %0d cycles after it",
-                         sa_pos, ra_stops, ra_stop_line, ra_stop_cycle - abort_cycle));
+          fail($sformatf("fill start abort at %0d: %0d stop beats, last line %0d in cycle %0d, abort in %0d",
+                         sa_pos, ra_stops, ra_stop_line, ra_stop_cycle, abort_cycle));
         if (ra_new_ar_after_dec != 0)
           fail($sformatf("fill start abort at %0d: %0d ARs after the decision", sa_pos,
                          ra_new_ar_after_dec));
@@ -1929,7 +1932,9 @@ module tb_ref;
       aw_after_w_case(cs);
 
       // The sweep must put the abort into B's decision cycle, its fill start cycle and the cycle
-      // after.
+      // after. Two frames settle the buffers first.
+      run_frame(cs, cs, 0, use_ref);
+      run_frame(cs, cs, 0, use_ref);
       hold_next_fs = 1;
       run_frame(cs, cs, 0, use_ref);
       for (int w = 0; w < 2; w++) begin
