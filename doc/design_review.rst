@@ -199,3 +199,23 @@ These faults were found by tests and proofs after the RTL was written. They were
      - high
      - A full ledger with no B outside a deadline counts toward the write watchdog, and a given-up frame completes without a deadline.
      - ``fault_b_hold_mid_frame``, ``fault_b_hold_frame_end``, ``unit_ref``, formal ``ref_wdog``, checker ``ap_wr_ledger_bound``
+   * - TR5
+     - The subordinate holds ARREADY low while no read is outstanding. The fill's first AR waits with no count running, so the fill never fails, tile row 0 of the search waits for reference lines and the input stops with no event.
+     - high
+     - A cycle in which an offered AR is not accepted and no read is outstanding counts toward the read watchdog. The offered AR stays until accepted and its data is discarded.
+     - ``bus_ar_never_accepted``, ``unit_ref``, formal ``ref_giveup``, checker ``ap_rd_wdog_due``
+   * - TR6
+     - The subordinate raises AWREADY only after it has seen WVALID, which AXI4 allows. W beats were queued at the AW handshake, so neither handshake comes, the write watchdog gives the frame up, and the offered AW keeps the give-up pending, so every later frame restarts.
+     - high
+     - The W beats of a burst are queued when its AW is decided. A frame's deadline starts at the later of its last W beat and its last AW handshake.
+     - ``bus_w_before_aw``, ``unit_ref``, formal ``ref_wdog``, checker ``ap_w_not_waiting``
+   * - TR7
+     - A read watchdog expiry lands in the cycle after a frame's decision, in which its fill starts. The decision to use the reference stands, the fill waits for the give-up with no stop beat, the output stops, and the fill reads the invalidated buffer once the withheld responses return.
+     - high
+     - A read error or expiry in a fill start cycle is the new frame's. A fill that uses its reference fails at line 0 with its stop beat, and the frame's buffer is not validated.
+     - ``abort_fill_start``, ``unit_ref``, formal ``ref_stop``, checkers ``ap_fill_stop_owed``, ``ap_ar_valid_buffer``, ``ap_no_read_tainted``
+   * - TR8
+     - In the mend of TR5, every AR handshake restarted the read watchdog's count. With R withheld and the subordinate taking an AR every 250 cycles, the fill failed after 4,144 cycles against a limit of 300.
+     - medium
+     - AR handshakes restart the count only while no read is outstanding.
+     - ``unit_ref``, checker ``ap_rd_wdog_cause``
