@@ -111,11 +111,12 @@ class ant_model_bus;
     write_side(e);
   endfunction
 
-  // RD_WDOG waiting cycles in a row start a give-up. A cycle with no AR handshake and no R beat
-  // waits when ARVALID is high or reads are outstanding. The give-up lasts until no AR is offered
-  // or outstanding, and holds the watchdog off.
+  // RD_WDOG waiting cycles in a row start a give-up. A cycle without an R beat waits when reads
+  // are outstanding, or when none is and an offered AR is not taken. An AR handshake with reads
+  // outstanding therefore leaves the count running. The give-up lasts until no AR is offered or
+  // outstanding, and holds the watchdog off.
   function void read_side(ant_bus_edge_t e);
-    if (!e.ar && !e.r && (e.ar_offered || rd_out > 0)) rd_quiet++;
+    if (!e.r && (rd_out > 0 || (e.ar_offered && !e.ar))) rd_quiet++;
     else rd_quiet = 0;
 
     if (e.ar) rd_out++;
