@@ -33,9 +33,10 @@ typedef struct {
 // AXI4 DRAM RESPONDER
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
 // and ready stalls, errors by address, a window in which it answers nothing, write responses held
-// back from a chosen burst on, ARREADY held low on request, AWREADY that waits for the burst's
-// WVALID, and reset with the block. W beats may come before their AW. Every strobed write is kept
-// with its cycle for the scoreboard.
+// back from a chosen burst on, read data held back from a chosen AR on while ARs are taken slowly,
+// ARREADY held low on request, AWREADY that waits for the burst's WVALID, and reset with the
+// block. W beats may come before their AW. Every strobed write is kept with its cycle for the
+// scoreboard.
 class ant_axi_responder;
   virtual ant_axi_if vif;
   virtual ant_sys_if sys;
@@ -54,6 +55,11 @@ class ant_axi_responder;
   longint stop_until = -1;
   longint b_hold_from = -1;  // AW count from which no B is sent, -1 for none
   bit ar_held;  // ARREADY low until release_ar()
+  bit r_hold_armed;  // R held from the next AR at r_hold_addr
+  bit [31:0] r_hold_addr;
+  longint r_hold_from = -1;  // read count from which no R beat is sent, -1 for none
+  int ar_pace_min = 0;  // while R is held, ARREADY high one cycle in ar_pace_min to ar_pace_max
+  int ar_pace_max = 0;  // 0 for no pacing
   bit aw_after_w;  // AWREADY only once WVALID was seen for the burst
   int aw_wait = 1;  // with aw_after_w, cycles from that WVALID to the first AW handshake
   ant_err_window_t rd_err[$];
@@ -64,7 +70,7 @@ class ant_axi_responder;
     bit [31:0] addr;
     int len;
     longint due;
-    longint index;  // AW handshakes before this one
+    longint index;  // AW or AR handshakes before this one
   } req_t;
   typedef struct {
     bit [255:0] data;
@@ -82,6 +88,7 @@ class ant_axi_responder;
   bresp_t b_q[$];
   int r_beat;
   int aw_beat;
+  int ar_pace_wait;
   longint w_seen = -1;  // first WVALID of the burst of the next AW
   bit [1:0] aw_resp;
   bit [255:0] mem[bit [26:0]];
@@ -148,6 +155,22 @@ class ant_axi_responder;
 
   function void release_ar();
     ar_held = 0;
+  endfunction
+
+  // Reads from the next AR at address addr on get no R beat until release_r(). ARs are still
+  // taken, and from that AR on at the ar_pace_min to ar_pace_max rate if it is set.
+  function void hold_r_at(bit [31:0] addr);
+    r_hold_armed = 1;
+    r_hold_addr = addr;
+  endfunction
+
+  function void release_r();
+    r_hold_armed = 0;
+    r_hold_from = -1;
+  endfunction
+
+  function bit r_holding();
+    return r_hold_from >= 0;
   endfunction
 
   function int b_held();
@@ -267,6 +290,12 @@ class ant_axi_responder;
       q.addr = vif.araddr;
       q.len = int'(vif.arlen);
       q.due = now + rng.range(lat_min, lat_max);
+      q.index = reads;
+      if (r_hold_armed && vif.araddr == r_hold_addr) begin
+        r_hold_armed = 0;
+        r_hold_from = reads;
+        ar_pace_wait = 0;
+      end
       rd_q.push_back(q);
       reads++;
       if (trace) ant_log::info($sformatf("axi: AR %08h len %0d", q.addr, q.len));
@@ -352,14 +381,21 @@ class ant_axi_responder;
     end
 
     // READY
-    vif.arready <= !stop && !ar_held && rng.chance(ar_ready_percent);
+    if (r_hold_from >= 0 && ar_pace_max > 0) begin
+      if (ar_pace_wait <= 0) ar_pace_wait = rng.range(ar_pace_min, ar_pace_max);
+      ar_pace_wait--;
+      vif.arready <= !stop && !ar_held && ar_pace_wait == 0;
+    end else begin
+      vif.arready <= !stop && !ar_held && rng.chance(ar_ready_percent);
+    end
     vif.awready <= !stop && (!aw_after_w || (w_seen >= 0 && now - w_seen >= aw_wait - 1)) &&
         rng.chance(aw_ready_percent);
     vif.wready <= !stop && rng.chance(w_ready_percent);
 
     // READ DATA
     if (!(vif.rvalid && !vif.rready)) begin
-      if (!stop && rd_q.size() > 0 && rd_q[0].due <= now && !rng.chance(r_gap_percent)) begin
+      if (!stop && rd_q.size() > 0 && rd_q[0].due <= now &&
+          !(r_hold_from >= 0 && rd_q[0].index >= r_hold_from) && !rng.chance(r_gap_percent)) begin
         addr = rd_q[0].addr + 32'(r_beat * 32);
         resp = lookup(rd_err, addr);
         if (resp != 2'b00) read_errors++;
