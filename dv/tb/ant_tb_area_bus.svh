@@ -352,6 +352,192 @@ class test_bus_w_first extends test_bus;
   endtask
 endclass
 
+// READ DATA WITHHELD WHILE ARS ARE TAKEN
+// From the AR of line hold_line of frame 2's reference on, the DRAM sends no R beat and raises
+// ARREADY one cycle in 100 to 250. The reads stay outstanding, so the read watchdog runs from the
+// last R beat and the AR handshakes that follow do not restart it. The fill fails at hold_line
+// and frame 2 leaves whole. The data comes back once frame release_frame has started to leave and
+// is discarded. Every frame decided while the give-up is pending restarts, and so does the one
+// after frame 2 whatever the release, because frame 2's buffer is invalid.
+class test_bus_r_hold extends test_bus;
+  // The event pulses two cycles after the RD_WDOG-th waiting cycle and irq follows by one.
+  localparam int IRQ_LAG = 2;
+  int hold_frame;
+  int hold_line;
+  int release_frame;
+  int first_ref;  // first frame after the hold that runs with its reference
+  bit [31:0] hold_addr;
+
+  // Bus watch
+  longint irq_cycle = -1;
+  longint held_ar = -1;  // handshake of the AR from which R is withheld
+  longint r_last = -1;  // last R beat before irq
+  int outstanding;
+  bit released;
+  longint held_done = -1;  // last R beat of the withheld reads
+  longint ar_cycles[$];
+  longint offer_cycles[$];  // first cycle of every AR offer
+  bit [31:0] offer_addrs[$];
+
+  function new(ant_env e);
+    super.new(e, 64, 64);
+    cfg.rd_wdog = 300;
+    hold_frame = 2;
+    hold_line = rng.range(1, 30);
+    release_frame = hold_frame + e.seed % 3;
+    first_ref = (release_frame > hold_frame ? release_frame : hold_frame + 1) + 1;
+    frames = first_ref + 2;
+  endfunction
+
+  virtual function void knobs();
+    super.knobs();
+    env.axi.ar_pace_min = 100;
+    env.axi.ar_pace_max = 250;
+  endfunction
+
+  virtual function bit restarts(int n);
+    return n == 0 || (n > hold_frame && n < first_ref);
+  endfunction
+
+  task watch_bus();
+    longint c;
+    bit waiting = 0;  // an AR offered and not yet taken
+    forever begin
+      @(posedge env.sys.clk);
+      c = env.now();
+      if (irq_cycle < 0 && env.apb_vif.irq) irq_cycle = c;
+      if (env.axi_vif.arvalid && !waiting) begin
+        offer_cycles.push_back(c);
+        offer_addrs.push_back(env.axi_vif.araddr);
+      end
+      waiting = env.axi_vif.arvalid && !env.axi_vif.arready;
+      if (env.axi_vif.arvalid && env.axi_vif.arready) begin
+        ar_cycles.push_back(c);
+        if (held_ar < 0 && env.axi_vif.araddr == hold_addr) held_ar = c;
+        outstanding++;
+      end
+      if (env.axi_vif.rvalid && env.axi_vif.rready) begin
+        if (irq_cycle < 0) r_last = c;
+        if (env.axi_vif.rlast) begin
+          outstanding--;
+          if (released && outstanding == 0 && held_done < 0) held_done = c;
+        end
+      end
+    end
+  endtask
+
+  virtual task body();
+    ant_sensor_frame f[$];
+    int unsigned counts[ANT_EV_N];
+    bit [31:0] next_line0 = first_ref % 2 == 0 ? cfg.base_b : cfg.base_a;
+    longint expiry;
+    longint model_cycle;
+    longint t0;
+    int held_reads;
+    int ar_counted = 0;
+    int first_after = -1;
+
+    hold_addr = cfg.base_b + 32'(hold_line) * 32'(cfg.pitch);
+    setup();
+    env.apb.write(ANT_REG_IRQ_ENABLE, 32'(1) << ANT_EV_RD_WDOG);
+    scene = shift_scene(32'h4e1d, '{-2, 4, 2, -4, 0, 6, -6, 2, 4, -2, 2, 0});
+    ant_log::info($sformatf("R withheld from line %0d of frame %0d's reference until frame %0d: %s",
+                            hold_line, hold_frame, release_frame, cfg.describe()));
+
+    // WHAT THE MODEL CANNOT SEE
+    // The give-up fails frame hold_frame's fill at its first line not filled, as a read error
+    // there would but without EV_RD_ERR, so the model is given that error on the line alone and
+    // the block's RD_ERR count is checked below. Frames decided while the give-up is pending
+    // restart although the buffer before them is valid, which the model learns as a lost buffer.
+    env.model.set_read_error(hold_addr, hold_addr + 32'(2 * cfg.width) - 1, ANT_AXI_RESP_SLVERR);
+    env.counter_check[ANT_EV_RD_ERR] = 0;
+    for (int n = hold_frame + 1; n < release_frame; n++)
+    if (!env.model.buffer_lost(n, WRITES_ALL))
+      ant_log::error($sformatf("the model closed frame %0d before it was told", n));
+
+    // Frame hold_frame is the first to read buffer B, so the address marks its fill.
+    env.axi.hold_r_at(hold_addr);
+    fork
+      watch_bus();
+    join_none
+    send_frames(f);
+
+    while (env.model.last_processed < hold_frame) env.wait_cycles(1);
+    env.model.clear_errors();
+
+    // WATCHDOG FROM THE LAST R BEAT
+    t0 = env.now();
+    while (irq_cycle < 0 && env.now() - t0 < 40000) env.wait_cycles(1);
+    expiry = r_last + longint'(cfg.rd_wdog);
+    model_cycle = env.model.ev_cycle[ANT_EV_RD_WDOG];
+    foreach (ar_cycles[i]) if (ar_cycles[i] > r_last && ar_cycles[i] <= expiry) ar_counted++;
+    if (held_ar < 0) begin
+      ant_log::error($sformatf("no AR for line %0d of buffer B at %08h", hold_line, hold_addr));
+    end else begin
+      ant_log::info($sformatf("R withheld from the AR in cycle %0d, last R beat in cycle %0d, %0d AR handshakes in the next %0d cycles, EV_RD_WDOG seen in cycle %0d, model event in cycle %0d",
+                              held_ar, r_last, ar_counted, cfg.rd_wdog, irq_cycle, model_cycle));
+      if (ar_counted == 0)
+        ant_log::error("no AR handshake while the watchdog ran, the case was not reached");
+      if (irq_cycle < 0)
+        ant_log::error("no EV_RD_WDOG within 40000 cycles");
+      else if (irq_cycle != expiry + IRQ_LAG + 1)
+        ant_log::error($sformatf("EV_RD_WDOG seen %0d cycles after the last R beat, expected %0d",
+                                 irq_cycle - r_last, cfg.rd_wdog + IRQ_LAG + 1));
+      if (model_cycle < 0 || irq_cycle - model_cycle != IRQ_LAG + 1)
+        ant_log::error($sformatf("EV_RD_WDOG seen in cycle %0d, the model counted it in cycle %0d",
+                                 irq_cycle, model_cycle));
+    end
+    expect_ref_valid(2'b00, "after the read give-up");
+
+    // RELEASE ONCE FRAME release_frame LEAVES
+    // Its decision precedes its output and the next decision follows its writes, so the release
+    // falls between the two.
+    wait_started(release_frame, "R withheld");
+    env.wait_cycles(rng.range(0, 4 * int'(cfg.period)));
+    expect_ref_valid(release_frame - 1 > hold_frame ? 2'b01 << ((release_frame - 1) % 2) : 2'b00,
+                     "before the release");
+    held_reads = outstanding;
+    released = 1;
+    env.axi.release_r();
+    ant_log::info($sformatf("R released in cycle %0d with %0d reads outstanding", env.now(),
+                            held_reads));
+    t0 = env.now();
+    while (held_done < 0 && env.now() - t0 < 2000) env.wait_cycles(1);
+    if (held_done < 0)
+      ant_log::error("withheld reads not answered within 2000 cycles of the release");
+    wait_started(frames - 1, "after the release");
+    env.drain();
+
+    // NO AR FROM THE EXPIRY UNTIL THE NEXT FILL
+    // An AR offered in the expiry cycle may stay until it is taken. The first one offered later
+    // opens the fill of frame first_ref.
+    foreach (offer_cycles[i])
+    if (offer_cycles[i] > expiry) begin
+      first_after = i;
+      break;
+    end
+    if (first_after < 0)
+      ant_log::error("no AR after the give-up ended");
+    else if (offer_cycles[first_after] <= held_done ||
+             offer_cycles[first_after] < f[first_ref].start_cycle ||
+             offer_addrs[first_after] != next_line0)
+      ant_log::error($sformatf("first AR after the expiry %08h in cycle %0d, expected %08h after the withheld data came back in cycle %0d and frame %0d opened in cycle %0d",
+                               offer_addrs[first_after], offer_cycles[first_after], next_line0,
+                               held_done, first_ref, f[first_ref].start_cycle));
+
+    // FRAMES AND EVENTS
+    check_frames();
+    env.read_counters(counts);
+    expect_count(counts, ANT_EV_RD_WDOG, 1, "RD_WDOG");
+    expect_count(counts, ANT_EV_RD_ERR, 0, "RD_ERR");
+    expect_count(counts, ANT_EV_WR_WDOG, 0, "WR_WDOG");
+    expect_count(counts, ANT_EV_B_DEADLINE, 0, "B_DEADLINE");
+    expect_count(counts, ANT_EV_REF_RESTART, first_ref - hold_frame, "REF_RESTART");
+    expect_count(counts, ANT_EV_FRAME_DONE, frames, "FRAME_DONE");
+    expect_ref_valid(2'b11, "at the end");
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_bus(string name, ant_env env);
   case (name)
@@ -361,6 +547,10 @@ function automatic ant_test make_test_bus(string name, ant_env env);
     end
     "bus_w_before_aw": begin
       test_bus_w_first t = new(env);
+      return t;
+    end
+    "bus_r_withheld": begin
+      test_bus_r_hold t = new(env);
       return t;
     end
     default: return null;
