@@ -343,12 +343,13 @@ module ant_ref_checker (
     ref_valid_q[ctx_par_q] && !valid_before_q[ctx_par_q] |-> !aborted_before_q);
 
   // READ WATCHDOG
-  // A cycle waits when an AR is offered or reads are outstanding and neither an AR handshake nor
-  // an R beat happens. The expiry is the cycle in which the run of waiting cycles reaches the
-  // limit, and its event follows one cycle later. No expiry while a give-up is pending.
+  // A cycle without an R beat waits while reads are outstanding, or while none is and the offered
+  // AR is not accepted. An AR handshake with reads outstanding does not break the run. The expiry
+  // is the cycle in which the run reaches the limit, and its event follows one cycle later. No
+  // expiry while a give-up is pending.
   logic [16:0] rd_run_q;
   wire         r_beat = m_axi_rvalid && m_axi_rready;
-  wire         rd_waiting = (m_axi_arvalid || rd_out_q != 6'd0) && !ar_hs && !r_beat;
+  wire         rd_waiting = !r_beat && (rd_out_q != 6'd0 || (m_axi_arvalid && !ar_hs));
   wire  [16:0] rd_run = rd_waiting ? rd_run_q + {16'd0, rd_run_q != 17'h1FFFF} : 17'd0;
   wire  [16:0] rd_limit = (ctx_rd_wdog_q == 16'd0) ? 17'd1 : {1'b0, ctx_rd_wdog_q};
   wire         rd_due = rd_run >= rd_limit && !giveup;
