@@ -275,6 +275,9 @@ module tb_ref;
   logic [31:0] hold_b_hi = 32'h0;
   bit hang_aw = 0;
   bit hang_ar = 0;
+  int ar_gap_min = 0;  // with ar_gap_max, cycles from one AR handshake to the next ARREADY
+  int ar_gap_max = 0;
+  longint ar_next = 0;  // first cycle ARREADY can be high when the gap is set
   bit aw_after_w = 0;  // AWREADY only after a W beat of that burst has been offered
   bit r_one = 0;  // one R beat goes out although R hangs
   int aw_hs_count = 0;
@@ -336,6 +339,7 @@ module tb_ref;
         bu.len  = int'(arlen) + 1;
         bu.due  = cycle + $urandom_range(lat_max, lat_min);
         if (bu.due < last_r_due) bu.due = last_r_due;
+        if (ar_gap_max != 0) ar_next = cycle + $urandom_range(ar_gap_max, ar_gap_min);
         last_r_due = bu.due;
         bu.resp = err_resp(araddr, rd_err_lo, rd_err_hi);
         r_q.push_back(bu);
@@ -344,7 +348,8 @@ module tb_ref;
           fail("AR attributes");
       end
       awready <= !hang_w && !hang_aw && (!aw_after_w || w_seen) && ($urandom_range(99) >= stall_pct);
-      arready <= !hang_ar && ($urandom_range(99) >= stall_pct);
+      arready <= !hang_ar && (ar_gap_max == 0 || cycle + 1 >= ar_next)
+          && ($urandom_range(99) >= stall_pct);
 
       // W
       // W beats can come before their AW, by one burst at most, so they wait here for it.
@@ -525,12 +530,13 @@ module tb_ref;
   endtask
 
   // ABANDON MONITOR
-  // Records, while armed, the first AR handshake, the first error beat, the last cycle a new AR
-  // appeared and the band writes. A hit is a watchdog expiry or a first error in a cycle in which
-  // the fill walk would otherwise have decided its next read.
+  // Records, while armed, the first AR handshake, the first error beat, the first EV_RD_WDOG, the
+  // last cycle a new AR appeared and the band writes. A hit is a watchdog expiry or a first error
+  // in a cycle in which the fill walk would otherwise have decided its next read.
   bit ab_on = 0;
   longint ab_first_ar;
   longint ab_err_cycle;
+  longint ab_wdog_ev;
   longint ab_last_new_ar;
   int ab_fill;
   int ab_hit;
@@ -542,6 +548,7 @@ module tb_ref;
       if (arvalid && !ab_ar_held) ab_last_new_ar = cycle;
       if (arvalid && arready && ab_first_ar < 0) ab_first_ar = cycle;
       if (rvalid && rready && rresp[1] && ab_err_cycle < 0) ab_err_cycle = cycle;
+      if (ref_ev[2] && ab_wdog_ev < 0) ab_wdog_ev = cycle;
       if (ref_fill_valid && ref_fill_word != FillStop) ab_fill++;
       if ((dut.u_fill.rd_wdog_fire || (dut.u_fill.rd_err && !dut.u_fill.fill_failed_q))
           && dut.u_fill.fl_run_q && !dut.u_fill.fl_arvalid_q && !dut.u_fill.fill_giveup_q
@@ -684,10 +691,11 @@ module tb_ref;
   end
 
   // READ WAIT MONITOR
-  // Applies the read watchdog rule to the bus. A cycle waits when an AR is offered or reads are
-  // outstanding and neither an AR handshake nor an R beat happens, and the expiry is the cycle
-  // in which the waiting run reaches the limit, with no give-up pending. The give-up lasts until
-  // no AR is offered or outstanding. Each cycle is judged two cycles late against EV_RD_WDOG.
+  // Applies the read watchdog rule to the bus. A cycle without an R beat waits while reads are
+  // outstanding, or while none is and the offered AR is not accepted, so AR handshakes do not
+  // break a run while reads are outstanding. The expiry is the cycle in which the run reaches the
+  // limit, with no give-up pending. The give-up lasts until no AR is offered or outstanding. Each
+  // cycle is judged two cycles late against EV_RD_WDOG.
   int rw_out = 0;
   int rw_run = 0;
   bit rw_pending = 0;
@@ -706,7 +714,7 @@ module tb_ref;
       bit fire;
       int limit;
       limit = (dut.ctx_rd_wdog_q == 0) ? 1 : int'(dut.ctx_rd_wdog_q);
-      waiting = (arvalid || rw_out != 0) && !(arvalid && arready) && !(rvalid && rready);
+      waiting = !(rvalid && rready) && (rw_out != 0 || (arvalid && !arready));
       rw_run = waiting ? rw_run + 1 : 0;
       fire = waiting && rw_run >= limit && !rw_pending;
       if (fire) begin
@@ -727,7 +735,9 @@ module tb_ref;
 
   // READ ABORT MONITOR
   // Records, while armed, the decision cycle, the first read error beat, the first AR offered
-  // with its address and handshake, new ARs after the decision, band writes and stop beats.
+  // with its address and handshake, new ARs after the decision, band writes and stop beats. It is
+  // armed with nothing outstanding, counts its own outstanding reads and notes the first cycle
+  // with reads outstanding and no R beat.
   bit ra_on = 0;
   longint ra_dec;
   longint ra_err;
@@ -743,6 +753,11 @@ module tb_ref;
   int ra_stops;
   longint ra_stop_cycle;
   int ra_stop_line;
+  int ra_out;
+  longint ra_wait_first;
+  longint ra_last_new_ar;
+  longint ra_ar_hs_cycles[$];
+  longint ra_r_first;
   logic ra_ar_held = 0;
 
   task automatic ra_arm();
@@ -758,6 +773,11 @@ module tb_ref;
     ra_stops = 0;
     ra_stop_cycle = -1;
     ra_stop_line = -1;
+    ra_out = 0;
+    ra_wait_first = -1;
+    ra_last_new_ar = -1;
+    ra_ar_hs_cycles.delete();
+    ra_r_first = -1;
     ra_on = 1;
   endtask
 
@@ -768,8 +788,13 @@ module tb_ref;
       if (rvalid && rready && rresp[1] && ra_err < 0) ra_err = cycle;
       if (ref_ev[2] && ra_wdog_ev < 0) ra_wdog_ev = cycle;
       if (ra_ar_first >= 0 && ra_ar_hs < 0 && !arvalid) ra_ar_dropped++;
+      if (ra_out > 0 && !(rvalid && rready) && ra_wait_first < 0) ra_wait_first = cycle;
+      if (rvalid && rready && ra_r_first < 0) ra_r_first = cycle;
+      if (arvalid && arready) ra_ar_hs_cycles.push_back(cycle);
+      ra_out += int'(arvalid && arready) - int'(rvalid && rready && rlast);
       if (arvalid && !ra_ar_held) begin
         ra_new_ar++;
+        ra_last_new_ar = cycle;
         if (ra_dec >= 0) ra_new_ar_after_dec++;
         if (ra_ar_first < 0) begin
           ra_ar_first = cycle;
@@ -1047,12 +1072,14 @@ module tb_ref;
   // One frame whose fill is abandoned while the walk keeps deciding reads: either R hangs from
   // the fill start and the watchdog (limit) expires, or the first R beat carries SLVERR. The
   // responder takes every AR at once and answers after a fixed latency, so the walk decides a
-  // read every other cycle. Every AR handshake restarts the watchdog count, so a limit of 1 (or
-  // 0) expires in the cycle after the first handshake, in which the walk decides its next read,
-  // and larger limits expire once the walk has stopped. For SLVERR the sweep over latency moves
-  // the error beat onto a decision cycle. The frame before restarts, so nothing is in flight when
-  // the fill starts.
-  task automatic abandon_case(cfg_t c, bit use_wdog, int limit, int latency);
+  // read in the cycle after each AR handshake. The count runs from the cycle after the first
+  // handshake, which is a decision cycle, so a limit of 0 or 1 expires in one. With a lead, the
+  // AR after the first is held until the count is lead cycles below the limit and then accepted,
+  // so the decision that follows falls near the expiry whatever the limit. ARREADY rises in the
+  // cycle after its release and the decision follows the handshake, so a lead of 3 puts the
+  // decision into the expiry cycle. For SLVERR the sweep over latency moves the error beat onto
+  // a decision cycle. The frame before restarts, so nothing is in flight when the fill starts.
+  task automatic abandon_case(cfg_t c, bit use_wdog, int limit, int latency, int lead);
     cfg_t ct;
     bit use_ref;
     int ev_before[6];
@@ -1081,6 +1108,7 @@ module tb_ref;
     cur_fail_line = 0;
     ab_first_ar = -1;
     ab_err_cycle = -1;
+    ab_wdog_ev = -1;
     ab_last_new_ar = -1;
     ab_fill = 0;
     ab_on = 1;
@@ -1092,6 +1120,19 @@ module tb_ref;
           while (ev_count[2] == ev_before[2] && cycle - t0 < 20000) @(negedge clk);
           repeat (30) @(negedge clk);
           hang_r = 0;
+        end
+        begin
+          longint t1;
+          t1 = cycle;
+          if (lead > 0) begin
+            while (ab_first_ar < 0 && cycle - t1 < 20000) @(negedge clk);
+            hang_ar = 1;
+            while (rw_run < limit - lead && cycle - t1 < 20000) @(negedge clk);
+            if (rw_run != limit - lead)
+              fail($sformatf("read cycle: ARREADY released at a count of %0d, wanted %0d", rw_run,
+                             limit - lead));
+            hang_ar = 0;
+          end
         end
       join_none
     run_frame(ct, c, 0, use_ref);
@@ -1112,6 +1153,12 @@ module tb_ref;
     if (use_wdog) begin
       if (ev_count[2] - ev_before[2] != 1) fail("EV_RD_WDOG count in a read cycle");
       if (rw_fires - fires_before != 1) fail("read watchdog expiries in a read cycle");
+      // The first AR is accepted when first offered, so reads are outstanding with no R beat
+      // from the cycle after its handshake on, and later handshakes do not break the run. The
+      // event follows the expiry by two cycles.
+      if (ab_first_ar >= 0 && ab_wdog_ev != ab_first_ar + ((limit == 0) ? 1 : limit) + 2)
+        fail($sformatf("EV_RD_WDOG %0d cycles after the first AR handshake, watchdog %0d",
+                       ab_wdog_ev - ab_first_ar, limit));
       // No read is decided in the expiry cycle, so none appears after it.
       if (ab_last_new_ar > rw_expiry)
         fail($sformatf("AR %0d cycles after the read watchdog expiry", ab_last_new_ar - rw_expiry));
@@ -1213,6 +1260,87 @@ module tb_ref;
     expect_use("after an AR never accepted", use_ref, 0);
     run_frame(c, c, 0, use_ref);
     expect_use("two frames after an AR never accepted", use_ref, 1);
+  endtask
+
+  // R WITHHELD, AR ACCEPTED SLOWLY
+  // R is withheld from the fill start and the subordinate accepts one AR every 100 to 250
+  // cycles, less than the limit. The run of waiting cycles starts with the first cycle with a
+  // read outstanding and no R beat, and the handshakes that follow do not break it, so the
+  // expiry is limit - 1 cycles after that cycle and EV_RD_WDOG two cycles later. The frame's MC
+  // requests wait for the fill to fail, so the frame lasts past the expiry.
+  task automatic slow_ar_case(cfg_t c, int limit);
+    cfg_t ct;
+    bit use_ref;
+    int ev_before[6];
+    int fires_before;
+    int ar_in_run;
+    longint expiry;
+    ct = c;
+    ct.rd_wdog = limit;
+    run_frame(c, c, 0, use_ref);
+    hold_next_fs = 1;
+    run_frame(c, c, 0, use_ref);
+    hold_next_fs = 0;
+    expect_use("frame before a slow AR with R withheld", use_ref, 1);
+    while (rw_out != 0 || arvalid) @(negedge clk);
+
+    hang_r = 1;
+    ar_gap_min = 100;
+    ar_gap_max = 250;
+    ar_next = cycle + $urandom_range(ar_gap_max, ar_gap_min);
+    ev_before = ev_count;
+    fires_before = rw_fires;
+    cur_fail_line = 0;
+    ra_arm();
+    fork
+      begin
+        longint t0;
+        t0 = cycle;
+        while (ra_wdog_ev < 0 && cycle - t0 < 16 * ar_gap_max + limit + 2000) @(negedge clk);
+        repeat (50) @(negedge clk);
+        hang_r = 0;
+        ar_gap_max = 0;
+      end
+    join_none
+    pulse_fs(frame_no, ct);
+    run_frame(ct, c, 0, use_ref);
+    expect_use("frame with R withheld and ARs accepted slowly", use_ref, 1);
+    wait (hang_r == 0);
+    while (rw_out != 0 || arvalid) @(negedge clk);
+    repeat (10) @(negedge clk);
+    ra_on = 0;
+    cur_fail_line = -1;
+
+    if (ra_wait_first < 0 || ra_wdog_ev < 0) begin
+      fail($sformatf("slow AR: first waiting cycle %0d, EV_RD_WDOG %0d", ra_wait_first, ra_wdog_ev));
+    end else begin
+      expiry = ra_wdog_ev - 2;
+      ar_in_run = 0;
+      foreach (ra_ar_hs_cycles[i])
+        if (ra_ar_hs_cycles[i] > ra_wait_first && ra_ar_hs_cycles[i] <= expiry) ar_in_run++;
+      $display("[%0d] slow AR: expiry in waiting cycle %0d, %0d AR handshakes in the run, watchdog %0d",
+               cycle, expiry - ra_wait_first + 1, ar_in_run, limit);
+      if (ra_wdog_ev != ra_wait_first + limit + 1)
+        fail($sformatf("slow AR: EV_RD_WDOG %0d cycles after the first cycle with a read outstanding and no R beat, watchdog %0d",
+                       ra_wdog_ev - ra_wait_first, limit));
+      if (ev_count[2] - ev_before[2] != 1 || rw_fires - fires_before != 1)
+        fail($sformatf("slow AR: %0d EV_RD_WDOG", ev_count[2] - ev_before[2]));
+      if (ar_in_run == 0) fail("slow AR: no AR accepted while the watchdog ran");
+      if (ra_r_first >= 0 && ra_r_first <= expiry)
+        fail($sformatf("slow AR: R beat %0d cycles before the expiry", expiry - ra_r_first));
+      if (ra_stops != 1 || ra_stop_line != 0 || ra_stop_cycle != expiry + 1)
+        fail($sformatf("slow AR: %0d stop beats, line %0d, %0d cycles after the expiry", ra_stops,
+                       ra_stop_line, ra_stop_cycle - expiry));
+      if (ra_last_new_ar > expiry)
+        fail($sformatf("slow AR: AR %0d cycles after the expiry", ra_last_new_ar - expiry));
+      if (ra_fill != 0) fail($sformatf("slow AR: %0d band writes", ra_fill));
+    end
+    if (ref_buf_valid != 2'b00) fail("buffers valid after a frame with R withheld");
+
+    run_frame(c, c, 0, use_ref);
+    expect_use("after R withheld with slow ARs", use_ref, 0);
+    run_frame(c, c, 0, use_ref);
+    expect_use("two frames after R withheld with slow ARs", use_ref, 1);
   endtask
 
   // AWREADY AFTER WVALID
@@ -1912,23 +2040,36 @@ module tb_ref;
     // Watchdog expiry and SLVERR in a cycle in which the fill decides its next read.
     begin
       cfg_t cs;
-      int   hits;
       cs = c;
       cs.width = 48;
       cs.height = 16;
       cs.pitch = 512;
       run_frame(c, cs, 0, use_ref);
+
+      // Limits 0 and 1 expire in the decision after the first AR handshake. At 300 the release
+      // of the held AR is swept over leads 2 to 4, so a one-cycle change in the responder or the
+      // walk still leaves a hit.
       ab_hit = 0;
-      for (int i = 0; i < 4; i++) abandon_case(cs, 1, i, 20);
-      hits = ab_hit;
-      $display("[%0d] read watchdog in a read cycle: %0d of 4 frames", cycle, hits);
-      if (hits == 0) fail("no watchdog expiry in a read cycle");
+      for (int i = 0; i < 2; i++) abandon_case(cs, 1, i, 20, 0);
+      $display("[%0d] read watchdog of 0 or 1 in a read cycle: %0d of 2 frames", cycle, ab_hit);
+      if (ab_hit == 0) fail("no watchdog expiry of 0 or 1 in a read cycle");
       ab_hit = 0;
-      for (int i = 0; i < 4; i++) abandon_case(cs, 0, 0, 8 + i);
+      for (int lead = 2; lead <= 4; lead++) begin
+        int hits_before;
+        hits_before = ab_hit;
+        abandon_case(cs, 1, 300, 20, lead);
+        $display("[%0d] lead %0d: %0d read watchdog expiries in a read decision", cycle, lead,
+                 ab_hit - hits_before);
+      end
+      $display("[%0d] read watchdog of 300 in a read cycle: %0d of 3 frames", cycle, ab_hit);
+      if (ab_hit == 0) fail("no watchdog expiry of 300 in a read cycle");
+      ab_hit = 0;
+      for (int i = 0; i < 4; i++) abandon_case(cs, 0, 0, 8 + i, 0);
       $display("[%0d] read error in a read cycle: %0d of 4 frames", cycle, ab_hit);
       if (ab_hit == 0) fail("no read error in a read cycle");
 
       ar_refused_case(cs, 40);
+      slow_ar_case(cs, 300);
       aw_after_w_case(cs);
 
       // The sweep must put the abort into B's decision cycle, its fill start cycle and the cycle
