@@ -735,9 +735,9 @@ module tb_ref;
 
   // READ ABORT MONITOR
   // Records, while armed, the decision cycle, the first read error beat, the first AR offered
-  // with its address and handshake, new ARs after the decision, band writes and stop beats. It is
-  // armed with nothing outstanding, counts its own outstanding reads and notes the first cycle
-  // with reads outstanding and no R beat.
+  // with its address and handshake, new ARs after the decision, band writes and stop beats. When
+  // armed with no read outstanding it also notes the first cycle with a read outstanding and no R
+  // beat, from its own count of AR handshakes and last R beats.
   bit ra_on = 0;
   longint ra_dec;
   longint ra_err;
