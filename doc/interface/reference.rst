@@ -104,7 +104,7 @@ Frame n's decision is made when frame n has opened and frame n-1's writes have c
 
   use_ref = valid[1-p] and record[1-p] = {W, H, BASE of buffer 1-p, PITCH, F} of frame n and not RESTART of frame n and no read give-up is pending.
 
-We pulse EV_REF_RESTART when use_ref is 0. The decision is held on ``ref_dec_valid`` / ``ref_dec_use_ref`` until ``me_dec_ready``. A change of F restarts the reference, because the stored codes are on the old output scale.
+We pulse EV_REF_RESTART when use_ref is 0. The decision is held on ``ref_dec_valid`` / ``ref_dec_use_ref`` until ``me_dec_ready``. ``ref_dec_valid`` rises in the cycle after the decision, which is the frame's fill start cycle. A change of F restarts the reference, because the stored codes are on the old output scale.
 
 Buffer p becomes invalid when frame n's SOF beat is taken on the write stream. It becomes valid, with frame n's record, when all of these hold:
 
