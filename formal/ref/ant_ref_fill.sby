@@ -21,7 +21,7 @@ stop: abc bmc3
 cover: smtbmc yices
 
 [script]
-count: read_slang -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv
+count: read_slang -DREF_COUNT -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv
 giveup: read_slang -DREF_GIVEUP -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv
 stop: read_slang -DREF_STOP -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv
 cover: read_slang -DREF_COVER -I rtl/include --top ant_ref_fill_formal rtl/ref/ant_ref_queue.v rtl/ref/ant_ref_fill.v formal/ref/ant_ref_fill_formal.sv

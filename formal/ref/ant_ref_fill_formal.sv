@@ -1,4 +1,4 @@
-// Fill path of ant_ref for proofs: read bound, ledger count, give-up ordering and stop beat.
+// Fill path of ant_ref for proofs: read bound and ledger, read watchdog, give-up order and stop beat.
 module ant_ref_fill_formal (
     input logic         clk,
     input logic         rst_n,
@@ -173,18 +173,54 @@ module ant_ref_fill_formal (
     assume (ctx_rd_wdog <= 16'd7);
   end
 
+  // READ WATCHDOG FROM THE BUS
+  // The read path waits while an AR is offered or a read is outstanding and neither an AR
+  // handshake nor an R beat happens. The events follow their cycle by one.
+  logic [15:0] rd_run_q;
+  logic [15:0] ar_run_q;
+  logic        rd_due_q;
+  logic        ar_due_q;
+  logic        giveup_q;
+  wire         r_hs = m_axi_rvalid && m_axi_rready;
+  wire         giveup = fill_ev_wdog || giveup_q;
+  wire         rd_waiting = !ar_hs && !r_hs && (m_axi_arvalid || out_q != 6'd0);
+  wire  [15:0] rd_run = !rd_waiting ? 16'd0 : (rd_run_q == 16'hFFFF) ? rd_run_q : rd_run_q + 16'd1;
+  wire  [15:0] rd_limit = (ctx_rd_wdog == 16'd0) ? 16'd1 : ctx_rd_wdog;
+  wire         rd_due = rd_waiting && rd_run >= rd_limit && !giveup;
+  wire         ar_alone = m_axi_arvalid && !m_axi_arready && out_q == 6'd0;
+  wire  [15:0] ar_run = !ar_alone ? 16'd0 : (ar_run_q == 16'hFFFF) ? ar_run_q : ar_run_q + 16'd1;
+  wire         ar_due = ar_alone && ar_run >= rd_limit && !giveup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_run_q <= 16'd0;
+      ar_run_q <= 16'd0;
+      rd_due_q <= 1'b0;
+      ar_due_q <= 1'b0;
+    end else begin
+      rd_run_q <= rd_run;
+      ar_run_q <= ar_run;
+      rd_due_q <= rd_due;
+      ar_due_q <= ar_due;
+    end
+  end
+
   // GIVE-UP AND FAILURE TRACKING
-  // A give-up lasts from the cycle after the watchdog fires until the ledger has drained;
-  // a new AR is one that was not already offered in the cycle before.
-  // An error pulse in the cycle after a fill start belongs to the frame before.
+  // A give-up lasts from the cycle after the watchdog fires until no AR is offered and none is
+  // outstanding; a new AR is one that was not already offered in the cycle before. An abort
+  // belongs to the fill that started in its cycle or before, so an error pulse in the cycle
+  // after a fill start fails the new fill if it uses its reference, and so does an expiry.
   logic ar_held_q;
-  logic giveup_q;
   logic failed_q;
   logic start_q;
+  logic start_use_q;
   logic giveup_d_q;
   logic failed_d_q;
-  wire  giveup = fill_ev_wdog || giveup_q;
-  wire  failed = (fill_ev_err && !start_q) || failed_q;
+  logic giveup_end_q;
+  logic giveup_hold_q;
+  wire  start_abort = start_q && (fill_ev_err || fill_ev_wdog);
+  wire  start_fail = start_abort && start_use_q;
+  wire  failed = (fill_ev_err && !start_q) || start_fail || failed_q;
   wire  new_ar = m_axi_arvalid && !ar_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,15 +229,21 @@ module ant_ref_fill_formal (
       giveup_q <= 1'b0;
       failed_q <= 1'b0;
       start_q <= 1'b0;
+      start_use_q <= 1'b0;
       giveup_d_q <= 1'b0;
       failed_d_q <= 1'b0;
+      giveup_end_q <= 1'b0;
+      giveup_hold_q <= 1'b0;
     end else begin
       ar_held_q <= m_axi_arvalid && !m_axi_arready;
       giveup_q <= giveup && !(out_q == 6'd0 && !m_axi_arvalid);
       failed_q <= failed && !fill_start;
       start_q <= fill_start;
+      start_use_q <= fill_start && fill_use;
       giveup_d_q <= giveup && m_axi_rvalid;
       failed_d_q <= failed && !fill_start && m_axi_rvalid;
+      giveup_end_q <= fill_giveup_q && out_q == 6'd0 && !m_axi_arvalid;
+      giveup_hold_q <= fill_giveup_q && (out_q != 6'd0 || m_axi_arvalid);
     end
   end
 
@@ -214,7 +256,7 @@ module ant_ref_fill_formal (
   logic        stop_seen_q;
   logic        giveup_seen_q;
   wire         line_end = fill_we && fill_word == ctx_width[11:4] - 8'd1;
-  wire         fail_seen = !start_q && (fill_ev_err || (fill_ev_wdog && live_q));
+  wire         fail_seen = start_q ? (start_abort && live_q) : (fill_ev_err || (fill_ev_wdog && live_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,6 +298,14 @@ module ant_ref_fill_formal (
       a_rd_bound : assert (out_q <= 6'd16);
       a_rd_ledger : assert ({1'b0, fill_rd_count} == out_q);
       if (m_axi_arvalid) a_ar_room : assert (fill_rd_count < 5'd16);
+`ifdef REF_COUNT
+      // The count and give-up checks hold the induction.
+      a_rd_wdog_rule : assert (fill_ev_wdog == rd_due_q);
+      if (ar_due_q) a_ar_wait_fires : assert (fill_ev_wdog);
+      a_rd_wdog_count : assert (rd_run_q == u_fill.rd_wdog_cnt_q);
+      a_ar_run_count : assert (ar_run_q <= rd_run_q);
+      a_giveup_model : assert (giveup == fill_giveup_q);
+`endif
 `ifdef REF_GIVEUP
       a_giveup_track : assert (giveup == fill_giveup_q);
       a_failed_track : assert (!failed || fill_failed_q);
@@ -268,6 +318,13 @@ module ant_ref_fill_formal (
       if (fill_we) a_no_fill_in_giveup : assert (!giveup_d_q);
       if (new_ar) a_no_ar_after_error : assert (!failed);
       if (fill_we) a_no_fill_after_error : assert (!failed_d_q);
+      if (giveup_end_q) a_giveup_end : assert (!fill_giveup_q);
+      if (giveup_hold_q) a_giveup_hold : assert (fill_giveup_q);
+      if (start_fail) begin
+        a_start_fail : assert (fill_failed_q && fill_fail_row_q == 8'd0);
+        a_start_stop : assert (fill_stop && fill_line == 12'd0 && fill_word == 8'hFF);
+      end
+      if (start_q && !start_use_q) a_start_no_use : assert (!fill_stop);
 `endif
 `ifdef REF_STOP
       a_stop_cause : assert (!fill_stop || fail_seen);
@@ -287,6 +344,8 @@ module ant_ref_fill_formal (
       c_fill_after_giveup : cover (fill_we && giveup_seen_q && !giveup);
       c_fill_after_stop : cover (fill_we && stop_seen_q && !stopped_q);
       c_ar_queued : cover (m_axi_arvalid && fill_rd_count == 5'd4);
+      c_ar_wait_fires : cover (ar_due_q && fill_ev_wdog);
+      c_start_fail : cover (start_fail && fill_stop);
 `endif
     end
   end
