@@ -8,6 +8,7 @@ FORMAL_TASK_LIMIT ?= 2400
 FORMAL_TASKS := \
 	ref_valid:formal/ref/ant_ref_valid.sby:valid \
 	ing_tout:formal/ing/ant_ing.sby:tout \
+	ref_valid_abort:formal/ref/ant_ref_valid.sby:valid_abort \
 	ref_stop:formal/ref/ant_ref_fill.sby:stop \
 	ref_valid_cover:formal/ref/ant_ref_valid.sby:valid_cover \
 	ing_cover:formal/ing/ant_ing.sby:cover \

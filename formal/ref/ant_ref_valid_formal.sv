@@ -1,4 +1,4 @@
-// Small ant_ref for proofs: no reference read after an error until the buffer is rewritten.
+// Small ant_ref for proofs: no reference read or validation after an error until the buffer is rewritten.
 module ant_ref_valid_formal (
     input logic         clk,
     input logic         rst_n,
@@ -294,8 +294,22 @@ module ant_ref_valid_formal (
   // taints the buffer being written. Write events count only from a frame's SOF to its end, because
   // the B of a burst accepted after a write give-up can still raise EV_WR_ERR once its frame has
   // ended. A buffer is rewritten by a frame that takes its SOF after the taint, has one write burst
-  // per line accepted and ends with no event of either kind.
+  // per line accepted, has no read abort from its fill start cycle on and ends with no event of
+  // either kind.
+`ifdef REF_VALID_ABORT
+  // The read abort that the validity logic sees is left free, so it can fall in any cycle, a
+  // fill start cycle included, and its event is the abort one cycle on.
+  logic      abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_q <= 1'b0;
+    else abort_q <= dut.ref_rd_abort;
+  end
+
+  wire       ev_rd = abort_q;
+`else
   wire       ev_rd = dut.fill_ev_err || dut.fill_ev_wdog;
+`endif
   wire       ev_wr = dut.ref_wr_ev_err || dut.ref_wr_ev_wdog || dut.ref_wr_ev_deadline;
   wire       wr_par = dut.ctx_par_q;
   wire       rd_buf = !dut.ctx_par_q;
@@ -305,9 +319,27 @@ module ant_ref_valid_formal (
   logic       fr_clean_q;
   logic [2:0] fr_bursts_q;
   wire        sof_take = wr_take && tnr_wr_sb[ANT_SB_SOF];
-  wire        rewritten = dut.ref_wr_done && fr_clean_q && !ev_hit[wr_par]
-      && fr_bursts_q == dut.ctx_height_q[2:0];
+  wire        rewritten;
   wire [1:0]  taint_now = taint_q | ev_hit;
+
+  // A read abort belongs to the frame whose fill started in its cycle or before. Its event
+  // follows it by one cycle, so an event in the cycle after a fill start is the new frame's.
+  logic       fr_rd_fail_q;
+  logic [1:0] valid_q;
+  wire  [1:0] valid_rose = ref_buf_valid & ~valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_rd_fail_q <= 1'b0;
+      valid_q      <= 2'b00;
+    end else begin
+      fr_rd_fail_q <= !dut.ref_fill_start_q && (fr_rd_fail_q || ev_rd);
+      valid_q      <= ref_buf_valid;
+    end
+  end
+
+  assign rewritten = dut.ref_wr_done && fr_clean_q && !fr_rd_fail_q && !ev_hit[wr_par]
+      && fr_bursts_q == dut.ctx_height_q[2:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,11 +376,17 @@ module ant_ref_valid_formal (
   wire use_start = dut.ref_fill_start_q && dut.ctx_use_q;
 
   // PROPERTIES
+  // With a free abort the fill does not follow it, so its reads are checked only without.
   always_comb begin
     if (!init_q) begin
+      a_valid_clean : assert (!(ref_buf_valid & taint_q));
+      if (ev_rd) a_abort_clears : assert (ref_buf_valid == 2'b00);
+      if (valid_rose != 2'b00) a_valid_no_rd_fail : assert (!fr_rd_fail_q);
+`ifndef REF_VALID_ABORT
       if (new_ar) a_no_read_tainted : assert (!taint_now[rd_buf]);
       if (use_start) a_no_use_tainted : assert (!taint_now[rd_buf]);
-      a_valid_clean : assert (!(ref_buf_valid & taint_q));
+      if (new_ar) a_no_read_invalid : assert (ref_buf_valid[rd_buf]);
+`endif
     end
   end
 
