@@ -174,8 +174,8 @@ module ant_ref_fill_formal (
   end
 
   // READ WATCHDOG FROM THE BUS
-  // The read path waits while an AR is offered or a read is outstanding and neither an AR
-  // handshake nor an R beat happens. The events follow their cycle by one.
+  // The read path waits in a cycle without an R beat while a read is outstanding, or while an
+  // offered AR with nothing outstanding is not accepted. The events follow their cycle by one.
   logic [15:0] rd_run_q;
   logic [15:0] ar_run_q;
   logic        rd_due_q;
@@ -183,7 +183,7 @@ module ant_ref_fill_formal (
   logic        giveup_q;
   wire         r_hs = m_axi_rvalid && m_axi_rready;
   wire         giveup = fill_ev_wdog || giveup_q;
-  wire         rd_waiting = !ar_hs && !r_hs && (m_axi_arvalid || out_q != 6'd0);
+  wire         rd_waiting = !r_hs && (out_q != 6'd0 || (m_axi_arvalid && !ar_hs));
   wire  [15:0] rd_run = !rd_waiting ? 16'd0 : (rd_run_q == 16'hFFFF) ? rd_run_q : rd_run_q + 16'd1;
   wire  [15:0] rd_limit = (ctx_rd_wdog == 16'd0) ? 16'd1 : ctx_rd_wdog;
   wire         rd_due = rd_waiting && rd_run >= rd_limit && !giveup;
