@@ -85,7 +85,7 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Tests of the reduced-size ingress build | 18 of 18 runs pass, 14 top-level tests and the `ant_ing` unit testbench on 4 seeds | all pass | `make test-reduced` |
 | Unit testbenches | 9 of 9 runs pass | all pass | `make unit` |
 | Throughput at W = 3840, 4,259-cycle line period, three exposures at full occupancy, stagger 16 and 16, random motion, read latency 100 to 400 cycles, every feature on | three 64-line frames, no dropped line, pixel or frame, every tile row's vectors within one line period of its last line (3,893 cycles at most) | no drop | `make test` (`me_full_width`) |
-| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 2,586 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
+| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 1,817 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
 | Monotonic ramp across every knee | no falling step on 354 ramps, with and without the ghost test | none | `make accuracy` |
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
@@ -124,7 +124,7 @@ Each unit is also synthesized on its own, with the port delays of the SDC standi
 | `ant_me` | 176,332 | 216, least-waste mapping | +280.5 ps | RTL of the final tree (vector table in a RAM, search datapaths in group modules) |
 | `ant_tnr` | 191,659 | 20, least-waste mapping | +160.9 ps | RTL of the final tree |
 | `ant_tnr_lane` | 35,362 | none | +241.4 ps | RTL of the final tree |
-| `ant_ref` | 212,573 | 616, least-waste mapping | +83.3 ps | RTL with the band and refine port in group modules, before the band's request registers moved into the groups (1,471 more flops, and the fill data's write enable now reaches about 1,325 enable pins) |
+| `ant_ref` | 211,748 | 616, least-waste mapping | +83.4 ps | RTL of the final tree |
 | `ant_csr` | 11,282 | none | +805.8 ps | RTL of the final tree |
 
 The area review of the three largest units by cells took 7,871 cells out of `ant_mrg` in `make synth-unit-mrg` (340,204 before) (the lane carries the 12-bit pixels to the stage that normalizes them instead of three 28-bit values, the ghost difference starts where its inputs already are, exposure 0's fixed ratio of 1.0 becomes shifts, the share products keep only the bits the weight sum's range leaves) and 41,341 out of `ant_me` in `make synth-tree-me` (the fill register holds the eight greens only, the refine reuses the current lines of candidate row 0 for rows 1 and 2, a 9-way select replaces a general shifter, the coarse window loads straight from the reference reads, absolute differences keep a negative value inverted and add its sign in the first sum, each coarse window row's bank mux has the 4 to 8 inputs the row can reach, and the search compands only the two greens it uses). In `ant_ref` the fill data register lost its synchronous clear. Since then `ant_me`'s vector table went from two 240 x 12 flop banks to one 240 x 24 single-port RAM, whose word holds a pair of tiles and is written in the delay line's write turn. Cells per sub-module of `ant_mrg` and `ant_me` from `make synth-tree-<unit>` (the after run of `ant_mrg` had a reciprocal change that was then reverted, so the reciprocal's row gives the figure of its unchanged RTL):
@@ -154,7 +154,7 @@ Memory bits used against macro bits placed, with each array in the platform macr
 
 ### Layout and gate level
 
-`make pnr` runs the stock OpenROAD flow scripts on a copy of the committed tree, from the one `syn/config.mk` and `syn/constraint.sdc` at 575 MHz with separate minimum and maximum delays on every port, and `scripts/pnr_report.py` reads the final reports and fails on a missing section or a line it cannot parse. One run holds about 50,000 cells on this host's 24 GB. `ant_csr` is laid out whole. Reduced `ant_ing` has no layout after two real attempts (below). Of the other units, each layout covers one repeated slice or one sub-module, because every one of them is past one run: `ant_dpc` has layouts of a line-buffer lane, the defect map and a rank test, `ant_mrg` of an exposure path and the frame set-up, `ant_me` of a coarse group and a refine group, `ant_ref` of the MC port and the write path, and `ant_tnr` of a lane. A hierarchical flow is in place (`make pnr-<parent>`, with `syn/blocks/*.mk` naming the sub-modules that are laid out once and placed as macros through their abstract and one timing model per corner), but it has not yet finished a parent.
+`make pnr` runs the stock OpenROAD flow scripts on a copy of the committed tree, from the one `syn/config.mk` and `syn/constraint.sdc` at 575 MHz with separate minimum and maximum delays on every port, and `scripts/pnr_report.py` reads the final reports and fails on a missing section or a line it cannot parse. One run holds about 50,000 cells on this host's 24 GB. `ant_csr` is laid out whole. Reduced `ant_ing` has no layout after two real attempts (below). Of the other units, each layout covers one repeated slice or one sub-module, because every one of them is past one run: `ant_dpc` has layouts of a line-buffer lane, the defect map and a rank test, `ant_mrg` of an exposure path and the frame set-up, `ant_me` of a coarse group and a refine group, `ant_ref` of the MC port, the fill path and the write path, and `ant_tnr` of a lane. A hierarchical flow is in place (`make pnr-<parent>`, with `syn/blocks/*.mk` naming the sub-modules that are laid out once and placed as macros through their abstract and one timing model per corner), but it has not yet finished a parent.
 
 `ANT_REDUCED`, a define of the include files selected in `syn/blocks/ing.mk`, sets the maximum stagger to 6 lines and the ingress pool to 30 slots. That halves the aligner's selects and the pool's macros and leaves every file, port and register boundary as it is, so the layout says nothing of the full-size aligner's 60-way selects or of the placement of 360 macros. `make test-reduced` runs 14 short top-level tests and the unit testbench of `ant_ing` in that configuration.
 
@@ -195,7 +195,7 @@ The table gives, for every RTL module, a clean layout that contains it, with eve
 | `ant_ref_wr`, `ant_ref_compand`, `ant_ref_queue` | `ant_ref_wr` |
 | `ant_ref_band_group` | none, the block run with its port latency has not run (`block-ref_band_group`) |
 | `ant_ref_rf_group` | none, the block run with its port latency has not run (`block-ref_rf_group`) |
-| `ant_ref_fill` | none (`ref_fill` in the list, not run) |
+| `ant_ref_fill` | `ant_ref_fill` |
 | `ant_ref_band`, `ant_ref_rf`, `ant_ref` | none, the parent run with the band and refine groups as blocks has not run (`ref`) |
 | `ant_csr`, `ant_csr_config`, `ant_csr_events`, `ant_csr_ports` | `ant_csr` |
 | `ant_top` | none, the whole design, past one run |
@@ -221,7 +221,8 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | `ant_mrg_expo` | one of the twelve exposure paths of `ant_mrg`, with its reciprocal | 18,397 | +220.1 ps | +61.5 ps | +872.3 ps | +50.0 ps | 0, 0 | 2,329 um^2, 41% | 51 min |
 | `ant_ref_mc` | the motion-compensated read port of `ant_ref` | 6,553 | +85.3 ps | +32.0 ps | +748.5 ps | +30.7 ps | 0, 0 | 759 um^2, 42% | 48 min |
 | `ant_dpc_map` | the static defect map of `ant_dpc` with its 64 macros | 4,764 | +349.9 ps | +59.1 ps | +1,104.6 ps | +8.3 ps | 0, 0 | 5,796 um^2, 41% | 75 min |
-| `ant_ref_wr` | the reference write path of `ant_ref`, with the 16 macros of its two-line write buffer, with the full-ledger term of the write watchdog | 10,449 | +362.1 ps | +58.5 ps | +823.0 ps | +23.6 ps | 0, 0 | 6,160 um^2, 42% | 66 min |
+| `ant_ref_wr` | the reference write path of `ant_ref`, with the 16 macros of its two-line write buffer | 10,459 | +368.1 ps | +62.5 ps | +829.6 ps | +15.2 ps | 0, 0 | 6,187 um^2, 42% | 57 min |
+| `ant_ref_fill` | the reference fill path of `ant_ref`, with its read ledger | 5,611 | +435.4 ps | +51.1 ps | +823.5 ps | +37.0 ps | 0, 0 | 877 um^2, 45% | 16 min |
 | `ant_mrg_setup` | the frame set-up of `ant_mrg`, at 35% utilization for its 3,602 pins (`syn/blocks/mrg_setup.mk`) | 22,540 | +48.4 ps | +47.4 ps | +951.6 ps | +28.0 ps | 0, 0 | 3,081 um^2, 38% | 170 min (1) |
 | `ant_dpc_rank` | one of the twelve rank tests of `ant_dpc`, as a block (`make pnr-block-dpc_rank`) | 3,242 | +439.2 ps | +31.7 ps | +978.2 ps | +28.9 ps | 0, 0 | 463 um^2, 42% | 19 min |
 | `ant_dpc_lane` | one of the three line-buffer lanes of `ant_dpc`, with its 36 macros | 13,356 | +501.1 ps | +67.3 ps | +982.4 ps | +26.7 ps | 0, 0 | 14,691 um^2, 42% | 135 min (1) |
@@ -345,7 +346,7 @@ Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another ta
 
 This tree is not yet release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang, but `make pnr` does not pass, so the layout sign-off that a release needs is missing. The first four items say where layout and gate level fall short. The list names every missed target, failing check and missing piece.
 
-- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, `ant_tnr_out` and `ant_ref_fill` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
+- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, and `ant_tnr_out` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
 - Band and refine groups of `ant_ref`: `ant_ref_band_group` (one fifth of the band, 120 macros, routing held to M5 for the parent's straps) has no finished layout. With the macro placer's arrangement the global route did not converge. Its macros are now placed by `syn/blocks/band_macro_place.tcl` in twelve units of the ten tiles that one read select ORs, pin edges facing a 22 um channel, with each unit's output pins beside it (`syn/blocks/band_pins.tcl`), and on that placement (350 x 277 um die at 47%) the global route has no overflow on any layer. The run of that set-up stopped in clock tree synthesis at the hold repair's buffer limit, after 6,086 buffers with 1,432 endpoints still failing hold by up to 220 ps, because its minimum input delays were taken against an ideal edge while its tree reached about 504 ps at the registers and 771 ps at the macros. Run again to clock tree synthesis, the tree reaches 478.7 and 810.0 ps, and the block's ports are now timed against 810 ps, but the block has not run again. `ant_ref_rf_group` has its latency too and has not run again either.
 - Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc`, `ant_tnr` and `ant_me` pass top-level tests and the reset check. Those of `ant_ref` (212,227 cells) and `ant_mrg` (332,333 cells) have not been simulated, for lack of time on the shared host, not of memory. The whole-design netlist has not been simulated, because its Verilator build is estimated at about 25 GB and every machine here has 24 GB.
 - Block-level hold at input ports: slices that no parent places, such as `ant_dpc_lane`, still take their minimum input delay against the ideal clock edge, which cost `ant_dpc_lane` 3,109 hold buffers in clock tree synthesis but no failure.
@@ -358,9 +359,6 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
 - The tone mapper's testbench compares STATUS, IRQ_STATUS, the counters and `irq` only when no traffic runs, so the order of a W1C write or CLEAR_COUNTERS against an event in the same cycle is not checked. A curve table write to the bank a frame is using is not tested, and which input line each output line leaves beside is not checked, only the order and content of the output.
 - The grid of a frame is complete before the next frame's first pair beat only if the splat reports its last vertex row within 16 cycles of the frame's last pair beat (about 6 today). A checker assertion holds this in every test, but it is not proven.
-- The read watchdog counts only while reads are outstanding. A subordinate that never accepts an offered AR, with no read outstanding, stalls the fill with no event, and with it tile row 0 of the search and the input. Found by reasoning on the reference specification, not reproduced by a test.
-- The W beats of a write burst follow its AW handshake. AXI4 lets a subordinate wait for WVALID before it raises AWREADY, and with such a subordinate the first AW is never accepted: the write watchdog gives the frame up, but the offered AW stays, so the give-up never ends and every later frame restarts. The testbench's responder never waits for WVALID. Found by reasoning, not reproduced by a test.
-- A read watchdog expiry in the cycle of the next frame's decision, with reads of an abandoned fill outstanding that never return, may leave the new frame's fill waiting with no stop beat. Found by reasoning on the specification's rule for errors in a fill start cycle, not reproduced by a test.
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
 - At F = 0 the merge error passes 0.5% up to about 107 codes in `make accuracy`. Rounding to whole codes alone passes it below 100 codes, so this is a limit of the 20-bit format.
