@@ -346,7 +346,7 @@ Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another ta
 
 This tree is not yet release 1.0. Every feature listed above is built and tested, and nothing below is a known data corruption or hang, but `make pnr` does not pass, so the layout sign-off that a release needs is missing. The first four items say where layout and gate level fall short. The list names every missed target, failing check and missing piece.
 
-- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc`, and `ant_tnr_out` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
+- Layout coverage: `make pnr` fails, because its list holds runs that have not passed, and the table under Layout and gate level shows which modules are in no clean layout yet. Reduced `ant_ing` (42,914 cells and 180 macros) has no layout after two real attempts, one stopped in detailed placement and one in power grid generation (see Layout), so `ant_ing`, `ant_ing_align` and `ant_ing_pool` are misses, with the sensor port's layout as the unit's best figure. A third attempt would need a macro placement that leaves either no gap between macro rows or one wide enough for the M2 rails. The runs added to the list for `ant_me_bin`, `ant_tnr_window`, `ant_tnr_tables`, `ant_tnr_mc` and `ant_tnr_out` have not run. The parents `ant_dpc_pix`, `ant_me` and `ant_ref` have not finished. `ant_me` outside its two search groups is about 100,000 cells, past one run, so that parent needs one more level, and a reduced configuration does not help there, because the search range is written into the search modules as fixed numbers that `ANT_REDUCED` does not reach. `ant_dpc`, `ant_mrg` with its lanes, `ant_tnr` and `ant_top` are past one run and have no parent run set up, so their own logic is in no layout. The whole design has not been timed after placement, and it stays out of reach, because every machine here has 24 GB.
 - Band and refine groups of `ant_ref`: `ant_ref_band_group` (one fifth of the band, 120 macros, routing held to M5 for the parent's straps) has no finished layout. With the macro placer's arrangement the global route did not converge. Its macros are now placed by `syn/blocks/band_macro_place.tcl` in twelve units of the ten tiles that one read select ORs, pin edges facing a 22 um channel, with each unit's output pins beside it (`syn/blocks/band_pins.tcl`), and on that placement (350 x 277 um die at 47%) the global route has no overflow on any layer. The run of that set-up stopped in clock tree synthesis at the hold repair's buffer limit, after 6,086 buffers with 1,432 endpoints still failing hold by up to 220 ps, because its minimum input delays were taken against an ideal edge while its tree reached about 504 ps at the registers and 771 ps at the macros. Run again to clock tree synthesis, the tree reaches 478.7 and 810.0 ps, and the block's ports are now timed against 810 ps, but the block has not run again. `ant_ref_rf_group` has its latency too and has not run again either.
 - Gate level: the netlists of `ant_csr`, `ant_ing`, `ant_dpc`, `ant_tnr` and `ant_me` pass top-level tests and the reset check. Those of `ant_ref` (212,227 cells) and `ant_mrg` (332,333 cells) have not been simulated, for lack of time on the shared host, not of memory. The whole-design netlist has not been simulated, because its Verilator build is estimated at about 25 GB and every machine here has 24 GB.
 - Block-level hold at input ports: slices that no parent places, such as `ant_dpc_lane`, still take their minimum input delay against the ideal clock edge, which cost `ant_dpc_lane` 3,109 hold buffers in clock tree synthesis but no failure.
