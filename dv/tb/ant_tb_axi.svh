@@ -8,6 +8,7 @@ endclass
 
 // ONE WRITE BURST AS THE BUS CARRIED IT
 // W beats are added in order as they are taken, so a burst cut by a reset holds fewer than len + 1.
+// Beats taken before the AW join the burst at its AW handshake.
 class ant_wr_burst;
   longint cycle;  // AW handshake
   bit [31:0] addr;
@@ -32,8 +33,10 @@ typedef struct {
 // AXI4 DRAM RESPONDER
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
 // and ready stalls, errors by address, a window in which it answers nothing, write responses held
-// back from a chosen burst on, and reset with the block. Every strobed write is kept with its
-// cycle for the scoreboard.
+// back from a chosen burst on, read data held back from a chosen AR on while ARs are taken slowly,
+// ARREADY held low on request, AWREADY that waits for the burst's WVALID, and reset with the
+// block. W beats may come before their AW. Every strobed write is kept with its cycle for the
+// scoreboard.
 class ant_axi_responder;
   virtual ant_axi_if vif;
   virtual ant_sys_if sys;
@@ -51,6 +54,14 @@ class ant_axi_responder;
   longint stop_from = -1;
   longint stop_until = -1;
   longint b_hold_from = -1;  // AW count from which no B is sent, -1 for none
+  bit ar_held;  // ARREADY low until release_ar()
+  bit r_hold_armed;  // R held from the next AR at r_hold_addr
+  bit [31:0] r_hold_addr;
+  longint r_hold_from = -1;  // read count from which no R beat is sent, -1 for none
+  int ar_pace_min = 0;  // while R is held, ARREADY high one cycle in ar_pace_min to ar_pace_max
+  int ar_pace_max = 0;  // 0 for no pacing
+  bit aw_after_w;  // AWREADY only once WVALID was seen for the burst
+  int aw_wait = 1;  // with aw_after_w, cycles from that WVALID to the first AW handshake
   ant_err_window_t rd_err[$];
   ant_err_window_t wr_err[$];
 
@@ -59,7 +70,7 @@ class ant_axi_responder;
     bit [31:0] addr;
     int len;
     longint due;
-    longint index;  // AW handshakes before this one
+    longint index;  // AW or AR handshakes before this one
   } req_t;
   typedef struct {
     bit [255:0] data;
@@ -77,6 +88,8 @@ class ant_axi_responder;
   bresp_t b_q[$];
   int r_beat;
   int aw_beat;
+  int ar_pace_wait;
+  longint w_seen = -1;  // first WVALID of the burst of the next AW
   bit [1:0] aw_resp;
   bit [255:0] mem[bit [26:0]];
   ant_wr_rec wr_hist[bit [26:0]][$];
@@ -89,10 +102,13 @@ class ant_axi_responder;
   ant_wr_burst bursts[$];
   longint bursts_dropped;
   ant_wr_burst w_open[$];  // bursts still owed W beats
-  longint w_orphans;  // W beats taken while no burst was owed any
+  wbeat_t w_early[$];  // W beats taken before their AW
+  int w_early_lasts;  // WLAST beats among them
+  longint w_ahead;  // W beats taken more than one burst ahead of the AW handshakes
 
   // STATISTICS
   longint aw_total;  // AW handshakes since the start, resets included
+  longint w_early_beats;  // taken before their AW, resets included
   longint b_last_cycle = -1;
   longint reads;
   longint writes;
@@ -131,6 +147,30 @@ class ant_axi_responder;
 
   function void release_b();
     b_hold_from = -1;
+  endfunction
+
+  function void hold_ar();
+    ar_held = 1;
+  endfunction
+
+  function void release_ar();
+    ar_held = 0;
+  endfunction
+
+  // Reads from the next AR at address addr on get no R beat until release_r(). ARs are still
+  // taken, and from that AR on at the ar_pace_min to ar_pace_max rate if it is set.
+  function void hold_r_at(bit [31:0] addr);
+    r_hold_armed = 1;
+    r_hold_addr = addr;
+  endfunction
+
+  function void release_r();
+    r_hold_armed = 0;
+    r_hold_from = -1;
+  endfunction
+
+  function bit r_holding();
+    return r_hold_from >= 0;
   endfunction
 
   function int b_held();
@@ -191,6 +231,9 @@ class ant_axi_responder;
     aw_resp = 2'b00;
     ar_offered = -1;
     w_open.delete();
+    w_early.delete();
+    w_early_lasts = 0;
+    w_seen = -1;
   endfunction
 
   // A reset starts a new list of bursts.
@@ -198,7 +241,9 @@ class ant_axi_responder;
     bursts.delete();
     bursts_dropped = 0;
     w_open.delete();
-    w_orphans = 0;
+    w_early.delete();
+    w_early_lasts = 0;
+    w_ahead = 0;
   endfunction
 
   task run();
@@ -245,6 +290,12 @@ class ant_axi_responder;
       q.addr = vif.araddr;
       q.len = int'(vif.arlen);
       q.due = now + rng.range(lat_min, lat_max);
+      q.index = reads;
+      if (r_hold_armed && vif.araddr == r_hold_addr) begin
+        r_hold_armed = 0;
+        r_hold_from = reads;
+        ar_pace_wait = 0;
+      end
       rd_q.push_back(q);
       reads++;
       if (trace) ant_log::info($sformatf("axi: AR %08h len %0d", q.addr, q.len));
@@ -270,10 +321,18 @@ class ant_axi_responder;
       k.cycle = now;
       k.addr = q.addr;
       k.len = q.len;
+      w_seen = -1;
       bursts.push_back(k);
-      w_open.push_back(k);
+      while (w_early.size() > 0 && k.data.size() <= k.len) begin
+        wbeat_t w = w_early.pop_front();
+        if (w.last) w_early_lasts--;
+        k.data.push_back(w.data);
+        k.strb.push_back(w.strb);
+      end
+      if (k.data.size() <= k.len) w_open.push_back(k);
       if (trace) ant_log::info($sformatf("axi: AW %08h len %0d", q.addr, q.len));
     end
+    if (vif.wvalid && w_open.size() == 0 && w_seen < 0) w_seen = now;
     if (vif.wvalid && vif.wready) begin
       w_q.push_back('{vif.wdata, vif.wstrb, vif.wlast});
       if (w_open.size() > 0) begin
@@ -281,7 +340,11 @@ class ant_axi_responder;
         w_open[0].strb.push_back(vif.wstrb);
         if (w_open[0].data.size() > w_open[0].len) void'(w_open.pop_front());
       end else begin
-        w_orphans++;
+        // AXI4 lets W lead its AW, but the block never runs W a whole burst ahead.
+        if (w_early_lasts > 0) w_ahead++;
+        w_early_beats++;
+        w_early.push_back('{vif.wdata, vif.wstrb, vif.wlast});
+        if (vif.wlast) w_early_lasts++;
       end
       if (trace && vif.wlast) ant_log::info("axi: W last");
     end
@@ -318,13 +381,21 @@ class ant_axi_responder;
     end
 
     // READY
-    vif.arready <= !stop && rng.chance(ar_ready_percent);
-    vif.awready <= !stop && rng.chance(aw_ready_percent);
+    if (r_hold_from >= 0 && ar_pace_max > 0) begin
+      if (ar_pace_wait <= 0) ar_pace_wait = rng.range(ar_pace_min, ar_pace_max);
+      ar_pace_wait--;
+      vif.arready <= !stop && !ar_held && ar_pace_wait == 0;
+    end else begin
+      vif.arready <= !stop && !ar_held && rng.chance(ar_ready_percent);
+    end
+    vif.awready <= !stop && (!aw_after_w || (w_seen >= 0 && now - w_seen >= aw_wait - 1)) &&
+        rng.chance(aw_ready_percent);
     vif.wready <= !stop && rng.chance(w_ready_percent);
 
     // READ DATA
     if (!(vif.rvalid && !vif.rready)) begin
-      if (!stop && rd_q.size() > 0 && rd_q[0].due <= now && !rng.chance(r_gap_percent)) begin
+      if (!stop && rd_q.size() > 0 && rd_q[0].due <= now &&
+          !(r_hold_from >= 0 && rd_q[0].index >= r_hold_from) && !rng.chance(r_gap_percent)) begin
         addr = rd_q[0].addr + 32'(r_beat * 32);
         resp = lookup(rd_err, addr);
         if (resp != 2'b00) read_errors++;
