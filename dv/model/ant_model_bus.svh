@@ -1,18 +1,3 @@
-// AXI handshakes of one clock edge as the block's manager port showed them.
-typedef struct packed {
-  bit ar_offered;  // ARVALID
-  bit ar;  // AR handshake
-  bit r;  // R beat taken
-  bit r_last;
-  bit aw_offered;  // AWVALID
-  bit aw;
-  bit [31:0] aw_addr;
-  bit w_offered;  // WVALID
-  bit w;
-  bit w_last;
-  bit b;
-} ant_bus_edge_t;
-
 // Read and write watchdogs and the write-response deadline, timed at the manager port.
 class ant_model_bus;
   localparam int LEDGER_DEPTH = 16;  // write bursts between AW and B

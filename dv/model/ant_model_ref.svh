@@ -28,14 +28,22 @@ typedef struct {
 // READ GIVE-UP AS THE MANAGER PORT SHOWED IT
 typedef struct {
   longint expiry;
-  longint last_beat;  // last R beat before the expiry, -1 for none
   longint ended;  // cycle of the last owed R beat, -1 while the give-up lasts
 } ant_giveup_t;
+
+// READ BURST AS THE MANAGER PORT SHOWED IT
+typedef struct {
+  bit [31:0] addr;
+  longint accepted;  // AR handshake
+  longint done;  // last R beat, -1 while owed
+  longint error;  // first SLVERR or DECERR beat, -1 for none
+} ant_read_t;
 
 // ONE OUTCOME OF A FRAME'S DECISION
 typedef struct {
   bit use_ref;
-  int fail_line;  // line at which a give-up fails the fill, -1 for none, -2 not known
+  int fail_line;  // line at which a give-up fails the fill, -1 for none
+  bit read_error;  // an error beat on fail_line came before the give-up
   bit aborted;  // a give-up fell in the frame's own read window
   longint first;  // decision cycles that give this outcome
   longint last;
@@ -54,9 +62,11 @@ class ant_model_ref;
   ant_window_t rd_windows[$];
   ant_window_t wr_windows[$];
 
-  // Read give-ups, and the fill start cycles that the frame writing each buffer may have had
+  // Read give-ups and bursts, and the fill start cycles that the frame writing each buffer may
+  // have had
   ant_giveup_t giveups[$];
-  longint last_beat;
+  ant_read_t owed[$];  // in AR order
+  ant_read_t reads[$];  // completed, in the same order
   longint writer_fill_first[2];
   longint writer_fill_last[2];
 
@@ -68,7 +78,8 @@ class ant_model_ref;
     valid[0] = 0;
     valid[1] = 0;
     giveups.delete();
-    last_beat = -1;
+    owed.delete();
+    reads.delete();
     writer_fill_first = '{0, 0};
     writer_fill_last = '{0, 0};
   endfunction
@@ -100,11 +111,56 @@ class ant_model_ref;
   endfunction
 
   // READ PORT AT ONE EDGE
-  // The give-up ends in the cycle of the last owed R beat.
-  function void read_edge(longint cycle, bit beat, bit expiry, bit over);
+  // The give-up ends in the cycle of the last owed R beat. R beats come in AR order, since every
+  // read has ID 0.
+  function void read_edge(longint cycle, ant_bus_edge_t e, bit expiry, bit over);
+    ant_read_t r;
     if (over && giveups.size() > 0 && giveups[$].ended < 0) giveups[$].ended = cycle;
-    if (expiry) giveups.push_back('{cycle, last_beat, -1});
-    if (beat) last_beat = cycle;
+    if (expiry) giveups.push_back('{cycle, -1});
+    if (e.r && owed.size() > 0) begin
+      if (e.r_error && owed[0].error < 0) owed[0].error = cycle;
+      if (e.r_last) begin
+        r = owed.pop_front();
+        r.done = cycle;
+        reads.push_back(r);
+      end
+    end
+    if (e.ar) owed.push_back('{e.ar_addr, cycle, -1, -1});
+  endfunction
+
+  // Bursts taken before cycle are no longer needed by any decision.
+  function void forget_reads(longint cycle);
+    while (reads.size() > 0 && reads[0].accepted < cycle) void'(reads.pop_front());
+  endfunction
+
+  // FIRST LINE OF A FILL NOT FILLED BEFORE CYCLE stop, -1 FOR NONE
+  // The fill starts in cycle start, so bursts taken earlier belong to older fills. A line is
+  // filled once every burst of it has ended with no error beat. error tells whether the line
+  // returned here had an error beat before stop.
+  function int unfilled_line(ant_cfg c, bit parity, longint start, longint stop,
+                             output bit error);
+    bit ok[bit [31:0]];
+    bit bad[bit [31:0]];
+    int bursts = (c.width / 16 + ANT_AXI_MAX_BURST - 1) / ANT_AXI_MAX_BURST;
+    bit [31:0] addr;
+    ant_read_t r;
+    error = 0;
+    for (int i = 0; i < reads.size() + owed.size(); i++) begin
+      r = i < reads.size() ? reads[i] : owed[i-reads.size()];
+      if (r.accepted < start) continue;
+      if (r.error >= 0 && r.error < stop) bad[r.addr] = 1;
+      else if (r.done >= 0 && r.done < stop) ok[r.addr] = 1;
+    end
+
+    for (int y = 0; y < c.height; y++)
+    for (int k = 0; k < bursts; k++) begin
+      addr = c.base[!parity] + 32'(y) * 32'(c.pitch) + 32'(512 * k);
+      if (!ok.exists(addr)) begin
+        error = bad.exists(addr);
+        return y;
+      end
+    end
+    return -1;
   endfunction
 
   // DECISION IN A GIVEN CYCLE
@@ -118,6 +174,7 @@ class ant_model_ref;
     bit aborted_since = 0;
     bit pending = 0;
     o.fail_line = -1;
+    o.read_error = 0;
     o.aborted = 0;
     o.first = d;
     o.last = d;
@@ -129,12 +186,13 @@ class ant_model_ref;
     end
     o.use_ref = decide(c, parity) && !aborted_since && !pending;
 
-    // An expiry from the fill start cycle d + 1 on is the frame's own. Its fill beats come after
-    // its first AR, so with no R beat after d + 1 nothing was filled and the fill fails at line 0.
+    // An expiry from the fill start cycle d + 1 on is the frame's own. The first one fails a
+    // running fill at its first line not yet filled, which is line 0 for an expiry in d + 1.
     foreach (giveups[i]) begin
       if (giveups[i].expiry <= d) continue;
+      if (o.use_ref && !o.aborted)
+        o.fail_line = unfilled_line(c, parity, d + 1, giveups[i].expiry, o.read_error);
       o.aborted = 1;
-      if (o.use_ref && o.fail_line == -1) o.fail_line = giveups[i].last_beat <= d + 1 ? 0 : -2;
     end
     return o;
   endfunction
@@ -172,7 +230,7 @@ class ant_model_ref;
       found = 0;
       foreach (list[k])
       if (list[k].use_ref == o.use_ref && list[k].fail_line == o.fail_line &&
-          list[k].aborted == o.aborted) begin
+          list[k].read_error == o.read_error && list[k].aborted == o.aborted) begin
         found = 1;
         if (o.first < list[k].first) list[k].first = o.first;
         if (o.last > list[k].last) list[k].last = o.last;

@@ -50,8 +50,11 @@ class ant_model;
   ant_held_frame held;
   longint open_cycle[int unsigned];  // frame start beat
   bit [31:0] first_address[int unsigned];  // AW address of the frame's first burst
-  longint output_bound[int unsigned];  // decision cycle bounds from the output and the writes
+  bit [31:0] fill_address[int unsigned];  // AR address of the frame's first fill burst
+  longint output_bound[int unsigned];  // decision cycle bounds from the output, writes and reads
   longint write_bound[int unsigned];
+  longint read_bound[int unsigned];
+  bit ar_waiting;  // an AR offered and not taken at the last edge
 
   function new();
     csr = new;
@@ -76,8 +79,11 @@ class ant_model;
     held = null;
     open_cycle.delete();
     first_address.delete();
+    fill_address.delete();
     output_bound.delete();
     write_bound.delete();
+    read_bound.delete();
+    ar_waiting = 0;
     for (int i = 0; i < ANT_EV_N; i++) ev_cycle[i] = -1;
     out_q.delete();
     ref_q.delete();
@@ -110,8 +116,11 @@ class ant_model;
     cut.held = held;
     cut.open_cycle = open_cycle;
     cut.first_address = first_address;
+    cut.fill_address = fill_address;
     cut.output_bound = output_bound;
     cut.write_bound = write_bound;
+    cut.read_bound = read_bound;
+    cut.ar_waiting = ar_waiting;
     if (cut.held != null) cut.release_held();
 
     csr = new;
@@ -164,7 +173,19 @@ class ant_model;
   function void bus_edge(ant_bus_edge_t e);
     bit giveup = bus.rd_giveup;
     bus.edge_seen(e);
-    refm.read_edge(now, e.r, bus.ev[ANT_EV_RD_WDOG] != 0, giveup && !bus.rd_giveup);
+    refm.read_edge(now, e, bus.ev[ANT_EV_RD_WDOG] != 0, giveup && !bus.rd_giveup);
+
+    // A frame's fill starts after its decision, so the first AR offered for line 0 of its
+    // reference bounds it. An AR still held from before the frame opened does not count, nor
+    // one offered once the next frame has opened.
+    if (e.ar_offered && !ar_waiting)
+      foreach (fill_address[n])
+      if (!read_bound.exists(n) && fill_address[n] == e.ar_addr && open_cycle[n] + 2 < now &&
+          (!open_cycle.exists(n + 1) || open_cycle[n+1] >= now)) begin
+        read_bound[n] = now - 1;
+        break;
+      end
+    ar_waiting = e.ar_offered && !e.ar;
 
     // Writes start after the decision, so the first burst of a frame bounds it.
     if (e.aw)
@@ -254,6 +275,7 @@ class ant_model;
       frames_opened = ing.frame_count;
       open_cycle[ing.f.number] = now;
       first_address[ing.f.number] = ing.f.cfg.base[ing.f.parity];
+      fill_address[ing.f.number] = ing.f.cfg.base[!ing.f.parity];
     end
 
     // The block drops lines of an overflowing pool that the model keeps.
@@ -300,6 +322,7 @@ class ant_model;
     last = first + UNBOUNDED;
     if (output_bound.exists(number) && output_bound[number] < last) last = output_bound[number];
     if (write_bound.exists(number) && write_bound[number] < last) last = write_bound[number];
+    if (read_bound.exists(number) && read_bound[number] < last) last = read_bound[number];
     if (last < first) last = first;
   endfunction
 
@@ -308,9 +331,12 @@ class ant_model;
     while (open_cycle.first(n) && n + 2 < number) begin
       open_cycle.delete(n);
       first_address.delete(n);
+      fill_address.delete(n);
       output_bound.delete(n);
       write_bound.delete(n);
+      read_bound.delete(n);
     end
+    if (open_cycle.first(n)) refm.forget_reads(open_cycle[n]);
   endfunction
 
   // PER-FRAME CHAIN
@@ -416,19 +442,17 @@ class ant_model;
     if (unpredictable) refm.invalidate_all();
     spatial_row = c.height;
     if (use_ref) begin
-      // A give-up that finds nothing filled leaves no fill beat that could carry an error, and
-      // one that finds part of the frame filled fails it at a line the ports do not show.
+      // The frame's own give-up was seen on the bus, with the line and any error beat before it.
+      // Otherwise the error windows give the first failing line.
       error_line = refm.first_read_error(c, p);
-      if (choice.fail_line >= 0) begin
+      if (choice.aborted) begin
         fail_line = choice.fail_line;
-      end else if (choice.fail_line == -2) begin
-        unpredictable = 1;
-        cnt_exact[ANT_EV_RD_ERR] = 0;
+        read_error = choice.read_error;
       end else if (error_line >= 0) begin
         read_error = 1;
-        count(ANT_EV_RD_ERR, 1);
         fail_line = error_line;
       end
+      if (read_error) count(ANT_EV_RD_ERR, 1);
       if (fail_line >= 0) spatial_row = fail_line <= 31 ? 0 : 16 * ((fail_line - 16) / 16);
     end
 
@@ -457,7 +481,7 @@ class ant_model;
     r.fate = h.fate;
     count(ANT_EV_WR_ERR, write_errors);
 
-    if (read_error || choice.fail_line != -1) refm.valid[!p] = 0;
+    if (read_error || choice.aborted) refm.valid[!p] = 0;
     refm.store(c, p, o,
                !f.fault && write_errors == 0 && !read_error && !unpredictable && !h.lost &&
                    !choice.aborted, choice.first + 1, choice.last + 1);

@@ -2,6 +2,23 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 
+// AXI HANDSHAKES OF ONE EDGE AT THE MANAGER PORT
+typedef struct packed {
+  bit ar_offered;  // ARVALID
+  bit ar;  // AR handshake
+  bit [31:0] ar_addr;
+  bit r;  // R beat taken
+  bit r_last;
+  bit r_error;  // SLVERR or DECERR
+  bit aw_offered;  // AWVALID
+  bit aw;
+  bit [31:0] aw_addr;
+  bit w_offered;  // WVALID
+  bit w;
+  bit w_last;
+  bit b;
+} ant_bus_edge_t;
+
 // FRAME-LEVEL SETTINGS
 class ant_cfg;
   bit en;

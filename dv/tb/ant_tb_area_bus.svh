@@ -158,18 +158,6 @@ class test_bus_ar_hold extends test_bus;
     ant_log::info($sformatf("ARREADY low from frame %0d to frame %0d: %s", hold_frame, release_frame,
                             cfg.describe()));
 
-    // WHAT THE MODEL CANNOT SEE
-    // A give-up that finds no line filled fails the fill at line 0 as a read error there would,
-    // without EV_RD_ERR. The model is given that error on frame hold_frame's reference line 0
-    // alone, and the block's RD_ERR count is checked below instead of against the model's.
-    // Frames decided while the give-up is pending restart although the buffer before them is
-    // valid, which the model learns as a lost buffer.
-    env.model.set_read_error(line0, line0 + 32'(2 * cfg.width) - 1, ANT_AXI_RESP_SLVERR);
-    env.counter_check[ANT_EV_RD_ERR] = 0;
-    for (int n = hold_frame + 1; n < release_frame; n++)
-    if (!env.model.buffer_lost(n, WRITES_ALL))
-      ant_log::error($sformatf("the model closed frame %0d before it was told", n));
-
     fork
       watch_bus();
     join_none
@@ -183,9 +171,6 @@ class test_bus_ar_hold extends test_bus;
     env.axi.hold_ar();
     watching = 1;
     ant_log::info($sformatf("ARREADY low from cycle %0d", env.now()));
-
-    while (env.model.last_processed < hold_frame) env.wait_cycles(1);
-    env.model.clear_errors();
 
     // WATCHDOG ON THE WAITING AR
     t0 = env.now();
@@ -444,26 +429,12 @@ class test_bus_r_hold extends test_bus;
     ant_log::info($sformatf("R withheld from line %0d of frame %0d's reference until frame %0d: %s",
                             hold_line, hold_frame, release_frame, cfg.describe()));
 
-    // WHAT THE MODEL CANNOT SEE
-    // The give-up fails frame hold_frame's fill at its first line not filled, as a read error
-    // there would but without EV_RD_ERR, so the model is given that error on the line alone and
-    // the block's RD_ERR count is checked below. Frames decided while the give-up is pending
-    // restart although the buffer before them is valid, which the model learns as a lost buffer.
-    env.model.set_read_error(hold_addr, hold_addr + 32'(2 * cfg.width) - 1, ANT_AXI_RESP_SLVERR);
-    env.counter_check[ANT_EV_RD_ERR] = 0;
-    for (int n = hold_frame + 1; n < release_frame; n++)
-    if (!env.model.buffer_lost(n, WRITES_ALL))
-      ant_log::error($sformatf("the model closed frame %0d before it was told", n));
-
     // Frame hold_frame is the first to read buffer B, so the address marks its fill.
     env.axi.hold_r_at(hold_addr);
     fork
       watch_bus();
     join_none
     send_frames(f);
-
-    while (env.model.last_processed < hold_frame) env.wait_cycles(1);
-    env.model.clear_errors();
 
     // WATCHDOG FROM THE LAST R BEAT
     t0 = env.now();
