@@ -39,17 +39,19 @@ The monitor calls the model only for what the block takes:
 - ``sensor_beat(cycle, tdata, tuser, tlast)`` for every beat with ``s_axis_tvalid`` high, and ``advance(cycle)`` in every other cycle.
 - ``apb_write(addr, data, cycle)`` for every write access that completes (``psel``, ``penable``, ``pready`` and ``pwrite`` high).
 - ``split()`` in the first cycle with ``rst_n`` low, which hands the ended epoch to a model of its own and restarts the main model from reset. Beats and accesses are fed again from the third clock edge after ``rst_n`` rises, the first edge at which the block leaves reset.
-- ``bus_edge`` at every edge from the same third edge, with the AR, R, AW, W and B handshakes, AWVALID, WVALID, RLAST, WLAST and AWADDR of the manager port.
+- ``bus_edge`` at every edge from the same third edge, with the AR, R, AW, W and B handshakes, ARVALID, AWVALID, WVALID, RLAST, WLAST, ARADDR and AWADDR of the manager port, and whether an R beat carried SLVERR or DECERR.
 - ``set_read_error`` and ``set_write_error`` with the same windows that the responder answers with an error.
 - ``frame_unpredictable(n)`` for the frame in which a test stops the DRAM, whose output and reference writes then depend on where the give-up cut the frame.
 
 The read and write watchdogs and the write-response deadline are timed by ``ant_model_bus`` from these handshakes, with the limits of the frames ingress opened:
 
-- Read watchdog. Reads are outstanding from the AR handshake to the R beat with RLAST. A cycle with reads outstanding and no R beat adds one to a count that any R beat, or no read outstanding, clears. RD_WDOG is counted when the count reaches the limit (0 taken as 1). The give-up that follows lasts until no read is outstanding, and no further RD_WDOG is counted in it.
+- Read watchdog. Reads are outstanding from the AR handshake to the R beat with RLAST. A cycle without an R beat adds one to a count when reads are outstanding, or when none is and ARVALID is high without a handshake. Any other cycle clears it, so an AR handshake does not clear it while reads are outstanding. RD_WDOG is counted when the count reaches the limit (0 taken as 1). The give-up that follows lasts until no read is outstanding and no AR is offered, and no further RD_WDOG is counted in it.
 - Write watchdog. A cycle with AWVALID or WVALID high and no AW or W handshake adds one to a count that clears otherwise. WR_WDOG is counted when it reaches the limit, and the give-up lasts until every accepted burst has had its B and no AW is offered. We count no second WR_WDOG in a give-up, as for reads.
-- Deadline. A frame's last burst is the AW at the address of the last burst of line H-1 in the frame's buffer. Its WLAST beat, taken outside a write give-up, starts the deadline, and B_DEADLINE is counted B_DEADLINE cycles later unless the burst's B (the responses come in AW order) has arrived by then.
+- Deadline. A frame's last burst is the AW at the address of the last burst of line H-1 in the frame's buffer. The later of its WLAST beat and its AW handshake, taken outside a write give-up, starts the deadline, and B_DEADLINE is counted B_DEADLINE cycles later unless the burst's B (the responses come in AW order) has arrived by then.
 
 The block takes the limits into its frame context at a decision the ports do not show, so the three counts are exact only while every frame since reset has the same limits. Otherwise the model marks them inexact.
+
+Read give-ups are timed in the model from the manager port alone. The model keeps every read burst with its address, AR cycle, last beat and first error beat, and relies on R data returning in AR order, because every read has ID 0. A frame's decision falls between two cycles after its start beat and the earliest of its first output beat, its first write burst and the first AR for line 0 of its reference. An expiry after the decision belongs to the frame. If the frame uses its reference, its fill fails at the first line whose bursts, taken from the fill start cycle on, had not all ended cleanly before the expiry, and RD_ERR counts only when that line had an error beat first. An expiry in the fill start cycle gives line 0. A frame decided while a give-up is pending, or after an expiry since its reference buffer's writer started its fill, restarts. Where the ports still allow more than one outcome, the model lists each with its range of decision cycles. A test may hold the frame and name the restart bit the block showed on its output (``outcome_by_test``, ``resolve``), and otherwise the model takes the earliest decision and logs it. Tests tell the model nothing about a read give-up.
 
 Stimulus timing
 ~~~~~~~~~~~~~~~
@@ -112,7 +114,7 @@ Scoreboard
 - A frame the model marks unpredictable is checked for geometry only.
 - When a reset cuts an output frame, the beats the block sent before the reset are kept. The model of the ended epoch goes on taking the sensor stream, which runs on through the reset, with no register write and no bus traffic, and once it predicts the frame every kept beat is compared like any other. The block is causal, so those beats cannot depend on anything after the reset. The first output beat after a reset must be a frame start. ``reset_mid_search`` requires at least one tile row of cut beats compared whenever its reset falls after tile row 0 has left, and even seeds of ``reset_mid_frame`` reset while tile row 0 of frame 1 leaves.
 - Reference writes of frame n are checked once output frame n+1 has ended. Frame n's writes fall between the last output beat of frame n-1 and the last output beat of frame n+1, so for every word of the model's expected image we take the last write to its address inside that window. A missing word, a wrong word or a partial strobe is an error. Words inside a write-error window are skipped.
-- Write bursts are also compared by position. Frame n's bursts follow frame n-1's, in line order and within a line in address order, so every AW handshake since reset has a known frame, address and length, and each of its W beats must carry the model's word with WSTRB all ones. The first AW of an epoch must follow its first output beat, and a W beat with no AW owed is an error. The positional check of an epoch stops at its first write give-up or when the watchdog limits change, because the model does not predict which writes a give-up drops. Bursts inside a write-error window are compared at the bus level, because they are still issued with the frame's data.
+- Write bursts are also compared by position. Frame n's bursts follow frame n-1's, in line order and within a line in address order, so every AW handshake since reset has a known frame, address and length, and each of its W beats must carry the model's word with WSTRB all ones. The first AW of an epoch must follow its first output beat. W beats may come before their AW, and the subordinate attaches them to the burst at its AW handshake, but a W beat more than a whole burst ahead of the AW handshakes is an error. The positional check of an epoch stops at its first write give-up or when the watchdog limits change, because the model does not predict which writes a give-up drops. Bursts inside a write-error window are compared at the bus level, because they are still issued with the frame's data.
 - When a reset comes, the bursts issued before it for frames whose reference was not yet checked are compared by position once the model of the ended epoch predicts those frames. This covers the frame before the cut one and the lines the cut frame had written, and a burst that the reset cut short is compared on the beats it had taken. In ``reset_mid_search`` seed 2, 1,024 of the cut frame's 1,536 words are compared, and flipping one bit of one of them, moving its burst to the other buffer or repeating it after the reset fails the test.
 - At the end every strobed write must lie in the buffer of a frame whose window holds it, every expected frame must have appeared, and no output beat may be left over.
 - A read of a DRAM word that was never written is an error.
@@ -330,6 +332,18 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - fault_b_hold_frame_end
      - As above with W = 64, H = 32 and a line period of 40, B withheld from frame 2's line 17, so frame 2 misses its deadline with 15 bursts owed and frame 3 meets their stale entries
      - As above, with EV_B_DEADLINE once, frame 3 cut after one burst and frames 4 and 5 discarded whole
+   * - bus_ar_never_accepted
+     - One exposure, TNR_EN and ME_EN on, F = 2, 64 x 64, line period 40, REF_RD_WDOG 300, the pitch by seed. The subordinate holds ARREADY low from before frame 2 opens, with no read outstanding, and releases it in frame 4 or 5
+     - EV_RD_WDOG on irq exactly RD_WDOG + 2 cycles after the first ARVALID, the held AR line 0 of the reference buffer, stable until taken, REF_VALID 00 after the give-up, no AR after the release until the held read has completed, every frame whole and matching the model with frame 2's fill failed at line 0, restarts exactly on frames 0 and 3 to the release, every counter against the model
+   * - bus_r_withheld
+     - As above. From a random line of frame 2's fill the subordinate withholds every R beat and still takes an AR one cycle in 100 to 250, and returns the data in frame 2, 3 or 4
+     - At least one AR handshake inside the watchdog's count, EV_RD_WDOG on irq exactly RD_WDOG + 3 cycles after the last R beat, frame 2 whole with its fill failed at the held line, no AR from the expiry until the withheld data is back, the first AR after it line 0 of the first frame that uses its reference again, every counter against the model
+   * - bus_w_before_aw
+     - 64 x 32, REF_WR_WDOG 300, REF_B_DEADLINE 32. The subordinate raises AWREADY only after it has seen WVALID for the burst, at once on seeds 2 and 3 (ready 40% of cycles on seed 2) and 8 cycles later on seed 1, with B 28 to 30 cycles after the AW there
+     - W beats taken before their AW in every burst, on seed 1 at least one frame whose last AW follows its last W beat, every burst by position and every frame matching the model, WR_WDOG and B_DEADLINE zero, one restart (frame 0), REF_VALID 11 at the end
+   * - abort_fill_start
+     - 64 x 32, REF_RD_WDOG 6000. Frame 2's fill fails on SLVERR at line 8 with 16 reads owed, and the subordinate then withholds every R beat, so the read watchdog expires 6,000 cycles after the error beat. Frame 4's start beat is moved from 18 cycles before the expiry to 2 after it, one position per reset (21 positions), and the data returns after frame 5 starts to leave
+     - At every position frame 4 leaves whole with one of the outcomes the model allows for its decision window (reference kept with its fill failed at line 0, or a restart), exactly one switch between the two across the sweep, no AR from the error beat until frame 6, frames 0 to 7 matching the model, RD_ERR and RD_WDOG once, REF_RESTART 3 plus frame 4's restart, REF_VALID 11 at the end
    * - dpc_edge_pairs
      - DPCD_EN = 1 at threshold 128, 128 x 64, three frames. Hot same-color pairs on exposures 1 and 2 at 2,900 and 2,000 codes, below the knees: on line 1, line H-2, column 1 and column W-2, vertical pairs reaching line 1 and line H-2, three corners, and across the tile edges at lines 15 and 16 and columns 15 and 16
      - The model's correction changes every defect pixel of every frame, EV_DPC_DYNAMIC above zero, EV_DPC_STATIC zero
@@ -644,7 +658,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. Each draw was committed before any run of its rows, and later draws only add rows. Each row names the check that kills it: a test, found by running the suite against the mutant, or a proof. ``make mutants`` applies each row to a copy of the committed tree and runs its check, every row of the table, and ends with ``N passed, M failed, W waived, K known survivors``. A build error, a wall-clock time-out or a proof that does not finish never counts as a kill. The target fails on a failed row and on more than two waived rows. A row listed as a known survivor names its check in front of its reason and is run like any other. It counts as a known survivor while it survives, and as failed once its check kills it, so that the list shrinks. No row is listed so now. ``scripts/mutants.py check`` reports every row whose old text is not at its line.
 
-The table holds 37 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), and M13 left when the zero extension it widened went from ``ant_tnr_lane`` in the split of the denoiser. Both lines are gone from the design. M23, M24, M26 and M27 left when the ingress line classification moved into new files. Three of those lines had moved rather than gone, so their rows are back with their original faults on the lines that now do the same job: M24 on the timeout of ``ant_ing_timer`` (its ``!tim_beat``), M26 on the virtual start of the same module (the ``&&`` before the line timer's compare) and M27 on the +63 saturation of the balance in ``ant_ing_balance``. M27 had been a known survivor and is now killed by ``ing_balance_saturate``, which also kills M39. M23 dropped the negation of the boundary in front of the balance update, and the update is now a select on ``advance`` without a negation, so its fault has no place on any line. M23, M24 and M26 were killed by tests before they left. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. No fault was rewritten and no row redrawn.
+The table holds 40 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), and M13 left when the zero extension it widened went from ``ant_tnr_lane`` in the split of the denoiser. Both lines are gone from the design. M23, M24, M26 and M27 left when the ingress line classification moved into new files. Three of those lines had moved rather than gone, so their rows are back with their original faults on the lines that now do the same job: M24 on the timeout of ``ant_ing_timer`` (its ``!tim_beat``), M26 on the virtual start of the same module (the ``&&`` before the line timer's compare) and M27 on the +63 saturation of the balance in ``ant_ing_balance``. M27 had been a known survivor and is now killed by ``ing_balance_saturate``, which also kills M39. M23 dropped the negation of the boundary in front of the balance update, and the update is now a select on ``advance`` without a negation, so its fault has no place on any line. M23, M24 and M26 were killed by tests before they left. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. No fault was rewritten and no row redrawn. M41 to M43 were written by hand, one for each bus wait mend of the reference engine, rather than drawn. M41 drops the offered AR from the read watchdog's waiting term and is killed by ``bus_ar_never_accepted``. M42 holds each W job until its AW handshake, which brings back W waiting for AWREADY with the burst length unchanged, and is killed by ``bus_w_before_aw``. M43 removes the stop beat of an abort in a fill start cycle and is killed by ``abort_fill_start``. No test that existed before these mends kills M41 or M43.
 
 ``make mutants`` on this tree, two rows at a time, ended with ``35 passed, 0 failed, 2 waived, 0 known survivors``: 32 rows killed by their test, M03 proved by eqy and M01 and M38 proved by SymbiYosys. Against the model, M24 failed its test at the FRAME_TIMEOUT counter and M26 and M27 at the output pixels. Five rows are not killed by a test:
 
