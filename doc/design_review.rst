@@ -203,7 +203,7 @@ These faults were found by tests and proofs after the RTL was written. They were
      - The subordinate holds ARREADY low while no read is outstanding. The fill's first AR waits with no count running, so the fill never fails, tile row 0 of the search waits for reference lines and the input stops with no event.
      - high
      - A cycle in which an offered AR is not accepted and no read is outstanding counts toward the read watchdog. The offered AR stays until accepted and its data is discarded.
-     - ``bus_ar_never_accepted``, ``unit_ref``, formal ``ref_giveup``, checker ``ap_rd_wdog_due``
+     - ``bus_ar_never_accepted``, ``unit_ref``, formal ``ref_count`` and ``ref_giveup``, checker ``ap_rd_wdog_due``
    * - TR6
      - The subordinate raises AWREADY only after it has seen WVALID, which AXI4 allows. W beats were queued at the AW handshake, so neither handshake comes, the write watchdog gives the frame up, and the offered AW keeps the give-up pending, so every later frame restarts.
      - high
@@ -213,9 +213,9 @@ These faults were found by tests and proofs after the RTL was written. They were
      - A read watchdog expiry lands in the cycle after a frame's decision, in which its fill starts. The decision to use the reference stands, the fill waits for the give-up with no stop beat, the output stops, and the fill reads the invalidated buffer once the withheld responses return.
      - high
      - A read error or expiry in a fill start cycle is the new frame's. A fill that uses its reference fails at line 0 with its stop beat, and the frame's buffer is not validated.
-     - ``abort_fill_start``, ``unit_ref``, formal ``ref_stop``, checkers ``ap_fill_stop_owed``, ``ap_ar_valid_buffer``, ``ap_no_read_tainted``
+     - ``abort_fill_start``, ``unit_ref``, formal ``ref_giveup``, ``ref_stop`` and ``ref_valid_abort``, checkers ``ap_fill_stop_owed``, ``ap_ar_valid_buffer``, ``ap_no_read_tainted``
    * - TR8
      - In the mend of TR5, every AR handshake restarted the read watchdog's count. With R withheld and the subordinate taking an AR every 250 cycles, the fill failed after 4,144 cycles against a limit of 300.
      - medium
      - AR handshakes restart the count only while no read is outstanding.
-     - ``unit_ref``, checker ``ap_rd_wdog_cause``
+     - ``bus_r_withheld``, ``unit_ref``, formal ``ref_count``, checker ``ap_rd_wdog_due``
