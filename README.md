@@ -359,6 +359,8 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
 - The tone mapper's testbench compares STATUS, IRQ_STATUS, the counters and `irq` only when no traffic runs, so the order of a W1C write or CLEAR_COUNTERS against an event in the same cycle is not checked. A curve table write to the bank a frame is using is not tested, and which input line each output line leaves beside is not checked, only the order and content of the output.
 - The grid of a frame is complete before the next frame's first pair beat only if the splat reports its last vertex row within 16 cycles of the frame's last pair beat (about 6 today). A checker assertion holds this in every test, but it is not proven.
+- `ant_me` clears its count of reference rows received and its fill-stopped flag when a frame's last tile row is done. In a frame with ME_EN = 0 and a reference, that row is done at once, so fill beats or a stop beat of that frame that arrive later are counted for the next frame, whose first tile rows may then start early or run as zero rows. The vectors would then depend on DRAM timing. It needs a fill that ends about 30 lines behind its usual lead. Found by reasoning on the RTL, not reproduced by a test. Clearing both when `ant_ref` offers the next decision would close it.
+- The model decides each frame's reference use when ingress closes the frame. A read give-up that comes after that point, while the frame's fill still runs, is not seen by the model, and no test reaches that case.
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
 - At F = 0 the merge error passes 0.5% up to about 107 codes in `make accuracy`. Rounding to whole codes alone passes it below 100 codes, so this is a limit of the 20-bit format.
