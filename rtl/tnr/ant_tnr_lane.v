@@ -141,8 +141,15 @@ module ant_tnr_lane (
   );
 
   // STAGE 6, EDGE TEST, PATH CHOICE AND ALPHA INDEX
-  // Comparing the unsaturated difference gives the same answer as comparing min(1023, nd),
-  // because both thresholds are below 1024.
+  // Both thresholds compare the difference saturated at TNR_ND_MAX, so a threshold of 1023
+  // takes every neighbour and occludes no pixel. The alpha index saturates at 63 below 1023.
+  function [TNR_ND_W-1:0] tnr_nd_sat;
+    input [TNR_NDF_W-1:0] nd;
+    begin
+      tnr_nd_sat = (|nd[TNR_NDF_W-1:TNR_ND_W]) ? TNR_ND_MAX : nd[TNR_ND_W-1:0];
+    end
+  endfunction
+
   reg [7:0] tnr_take_s6;
   reg tnr_spatial_s6;
   reg [TNR_SIDX_W-1:0] tnr_ai_s6;
@@ -151,11 +158,10 @@ module ant_tnr_lane (
 
   always @(posedge clk) begin
     for (tap_index = 0; tap_index < 8; tap_index = tap_index + 1) begin
-      tnr_take_s6[tap_index] <= tnr_tap_nd_s5[tap_index*TNR_NDF_W+:TNR_NDF_W]
-          <= {{(TNR_NDF_W - ANT_CFG_EDGE_W) {1'b0}}, tnr_edge_s5};
+      tnr_take_s6[tap_index] <= tnr_nd_sat(tnr_tap_nd_s5[tap_index*TNR_NDF_W+:TNR_NDF_W])
+          <= tnr_edge_s5;
     end
-    tnr_spatial_s6 <= !tnr_ok_s5
-        || (tnr_nd_s5 > {{(TNR_NDF_W - ANT_CFG_OCC_W) {1'b0}}, tnr_occ_s5});
+    tnr_spatial_s6 <= !tnr_ok_s5 || (tnr_nd_sat(tnr_nd_s5) > tnr_occ_s5);
     tnr_ai_s6 <= (|tnr_nd_s5[TNR_NDF_W-1:TNR_AI_SHIFT+TNR_SIDX_W]) ? TNR_SIDX_MAX
         : tnr_nd_s5[TNR_AI_SHIFT+:TNR_SIDX_W];
   end
