@@ -517,6 +517,7 @@ module ant_me (
       .ref_fill_line   (ref_fill_line),
       .ref_fill_word   (ref_fill_word),
       .ref_fill_data   (ref_fill_data),
+      .dec_fire        (dec_fire),
       .dec_held        (dec_held_q),
       .dec_searched    (dec_searched_q),
       .dec_use_ref     (dec_use_ref_q),

@@ -13,6 +13,7 @@ module ant_me_search (
     ref_fill_line,
     ref_fill_word,
     ref_fill_data,
+    dec_fire,
     dec_held,
     dec_searched,
     dec_use_ref,
@@ -76,6 +77,7 @@ module ant_me_search (
   input wire [ANT_AXI_DATA_W-1:0] ref_fill_data;
 
   // DECISION
+  input wire dec_fire;
   input wire dec_held;
   input wire dec_searched;
   input wire dec_use_ref;
@@ -281,18 +283,18 @@ module ant_me_search (
   );
 
   // REFERENCE ROWS RECEIVED
-  // Cleared when a frame's last tile row is done; the next frame's fill
-  // cannot start before that row has left.
+  // Cleared when the reference unit's next decision is taken. That decision follows the last
+  // fill beat of the frame before, so every beat counted after it is the new frame's, and it
+  // comes before the new frame's fill starts and before its first tile row can be searched.
   reg [ANT_ME_BCOL_W:0] ref_rows_q;
   reg fill_stopped_q;
   wire row_done;
-  reg row_last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_rows_q     <= {(ANT_ME_BCOL_W + 1) {1'b0}};
       fill_stopped_q <= 1'b0;
-    end else if (row_done && row_last_q) begin
+    end else if (dec_fire) begin
       ref_rows_q     <= {(ANT_ME_BCOL_W + 1) {1'b0}};
       fill_stopped_q <= 1'b0;
     end else begin
@@ -311,7 +313,6 @@ module ant_me_search (
   reg pend_q;
   reg [ANT_ME_TILE_W-1:0] pend_ty_q;
   reg pend_first_q;
-  reg pend_last_q;
   reg pend_me_en_q;
   reg [ANT_X_W-1:2] pend_width_q;
   reg [ANT_Y_W-1:0] pend_height_q;
@@ -337,7 +338,6 @@ module ant_me_search (
     if (row_in) begin
       pend_ty_q          <= cur_out_row[ANT_ME_BCOL_W-1:2];
       pend_first_q       <= (cur_out_row[ANT_ME_BCOL_W-1:2] == {ANT_ME_TILE_W{1'b0}});
-      pend_last_q        <= ({cur_out_row[ANT_ME_BCOL_W-1:2], 4'd0} + 12'd16 >= in_height_q);
       pend_me_en_q       <= in_me_en_q;
       pend_width_q       <= in_width_q;
       pend_height_q      <= in_height_q;
@@ -382,7 +382,6 @@ module ant_me_search (
       use_ref_q    <= 1'b0;
       pend_dec_q   <= 1'b0;
       row_zero_q   <= 1'b0;
-      row_last_q   <= 1'b0;
       row_parity_q <= 1'b0;
     end else if (search_dec_take) begin
       use_ref_q  <= dec_use_ref;
@@ -391,7 +390,6 @@ module ant_me_search (
       busy_q       <= 1'b1;
       pend_dec_q   <= 1'b0;
       row_zero_q   <= zero_row;
-      row_last_q   <= pend_last_q;
       row_parity_q <= pend_ty_q[0];
     end else if (row_done) begin
       busy_q <= 1'b0;
