@@ -357,26 +357,26 @@ module ant_ing_port #(
   // A line start is beat 0, so its end tags depend only on whether the width is zero. The
   // opening beat is stored before the frame's width is latched. A stored line in progress always
   // belongs to the open frame, so its end uses the latched width.
-  wire [9:0] frame_beats;
-  wire       start_words;
-  wire [9:0] cont_total;
-  wire       cont_in_line;
-  wire       old_end;
-  wire       old_end_store;
-  wire       new_beat_store;
-  wire [9:0] beat_idx;
-  wire       beat_in_line;
-  wire       end_a;
-  wire       end_a_flag;
-  wire       end_a_pad;
-  wire       end_a_trunc;
-  wire       end_b_pad;
-  wire       end_b_trunc;
-  wire       end_b_flag;
+  wire [ 9:0] frame_beats;
+  wire        start_words;
+  wire [10:0] cont_total;
+  wire        cont_in_line;
+  wire        old_end;
+  wire        old_end_store;
+  wire        new_beat_store;
+  wire [ 9:0] beat_idx;
+  wire        beat_in_line;
+  wire        end_a;
+  wire        end_a_flag;
+  wire        end_a_pad;
+  wire        end_a_trunc;
+  wire        end_b_pad;
+  wire        end_b_trunc;
+  wire        end_b_flag;
 
   assign frame_beats = {words_q, 2'b00};
   assign start_words = open_new ? |cfg_width[ANT_CFG_WIDTH_W-1:4] : |words_q;
-  assign cont_total = cur_beats_q + 1'b1;
+  assign cont_total = {1'b0, cur_beats_q} + 11'd1;
   assign cont_in_line = cur_beats_q < frame_beats;
 
   assign old_end = cur_active_q && (line_start || timeout_fire);
@@ -386,8 +386,8 @@ module ant_ing_port #(
   assign beat_in_line = line_start ? start_words : cont_in_line;
   assign end_a = new_beat_store && in_last_q;
   assign end_a_flag = (line_start ? 1'b0 : cur_flag_q) || in_err_q;
-  assign end_a_pad = line_start ? start_words : cont_total < frame_beats;
-  assign end_a_trunc = line_start ? !start_words : cont_total > frame_beats;
+  assign end_a_pad = line_start ? start_words : cont_total < {1'b0, frame_beats};
+  assign end_a_trunc = line_start ? !start_words : cont_total > {1'b0, frame_beats};
   assign end_b_pad = 1'b1;
   assign end_b_trunc = cur_beats_q > frame_beats;
   assign end_b_flag = cur_flag_q;
@@ -395,7 +395,7 @@ module ant_ing_port #(
   assign ing_ea_valid = end_a;
   assign ing_ea_slot = line_start ? pool_free_slot : cur_slot_q;
   assign ing_ea_count   = line_start ? {9'd0, start_words}
-      : (cont_in_line ? cont_total : frame_beats);
+      : (cont_in_line ? cont_total[9:0] : frame_beats);
   assign ing_ea_tags = {end_a_pad || end_a_flag, end_a_pad || end_a_trunc || end_a_flag};
   assign ing_eb_valid = old_end_store;
   assign ing_eb_slot = cur_slot_q;
