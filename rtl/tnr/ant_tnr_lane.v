@@ -158,8 +158,8 @@ module ant_tnr_lane (
 
   always @(posedge clk) begin
     for (tap_index = 0; tap_index < 8; tap_index = tap_index + 1) begin
-      tnr_take_s6[tap_index] <= tnr_nd_sat(tnr_tap_nd_s5[tap_index*TNR_NDF_W+:TNR_NDF_W])
-          <= tnr_edge_s5;
+      tnr_take_s6[tap_index] <= tnr_nd_sat(tnr_tap_nd_s5[tap_index*TNR_NDF_W+:TNR_NDF_W]) <=
+          tnr_edge_s5;
     end
     tnr_spatial_s6 <= !tnr_ok_s5 || (tnr_nd_sat(tnr_nd_s5) > tnr_occ_s5);
     tnr_ai_s6 <= (|tnr_nd_s5[TNR_NDF_W-1:TNR_AI_SHIFT+TNR_SIDX_W]) ? TNR_SIDX_MAX
