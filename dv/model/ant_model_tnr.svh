@@ -11,13 +11,27 @@ class ant_model_tnr;
     return t.sigma[c.sbank][code[15:10]];
   endfunction
 
+  // CLAMPED DIFFERENCES BY THRESHOLD
+  // Spatial taps, and pixels with a valid reference, whose normalized difference was above 1023
+  // before the clamp, counted by the EDGE or OCC value it was compared with. Tests read them to
+  // show that their frames reached the clamp.
+  static int unsigned clamped_taps[1024];
+  static int unsigned clamped_pixels[1024];
+
+  static function longint unsigned scaled(bit [19:0] a, bit [19:0] b, bit [15:0] isg);
+    longint unsigned d = a > b ? longint'(a - b) : longint'(b - a);
+    return (d * longint'(isg)) >> 12;
+  endfunction
+
   // Normalized difference on the full 20-bit difference
   static function int normalized(bit [19:0] a, bit [19:0] b, bit [15:0] isg);
-    longint unsigned d;
-    longint unsigned n;
-    d = a > b ? longint'(a - b) : longint'(b - a);
-    n = (d * longint'(isg)) >> 12;
+    longint unsigned n = scaled(a, b, isg);
     return n > 1023 ? 1023 : int'(n);
+  endfunction
+
+  static function bit taken(ant_cfg c, bit [19:0] tap, bit [19:0] centre, bit [15:0] isg);
+    if (scaled(tap, centre, isg) > 1023) clamped_taps[c.edge_limit%1024]++;
+    return normalized(tap, centre, isg) <= c.edge_limit;
   endfunction
 
   static function bit [19:0] spatial(ant_cfg c, ant_tables t, const ref bit [19:0] cur[][],
@@ -45,11 +59,11 @@ class ant_model_tnr;
 
     // Taps within EDGE of the centre
     for (int i = 0; i < 4; i++) begin
-      if (normalized(edge_taps[i], centre, isg) <= c.edge_limit) begin
+      if (taken(c, edge_taps[i], centre, isg)) begin
         edge_sum += longint'(edge_taps[i]);
         edge_count++;
       end
-      if (normalized(diagonal_taps[i], centre, isg) <= c.edge_limit) begin
+      if (taken(c, diagonal_taps[i], centre, isg)) begin
         diagonal_sum += longint'(diagonal_taps[i]);
         diagonal_count++;
       end
@@ -74,10 +88,12 @@ class ant_model_tnr;
 
   static function bit [19:0] blend(ant_cfg c, ant_tables t, bit [19:0] cur, bit [19:0] ref_pixel,
                                    output bit use_spatial);
+    bit [15:0] isg = inverse_sigma(c, t, cur);
     int nd;
     int ai;
     int alpha;
-    nd = normalized(ref_pixel, cur, inverse_sigma(c, t, cur));
+    nd = normalized(ref_pixel, cur, isg);
+    if (scaled(ref_pixel, cur, isg) > 1023) clamped_pixels[c.occ%1024]++;
     use_spatial = nd > c.occ;
     ai = (nd >> 2) > 63 ? 63 : nd >> 2;
     alpha = int'(t.alpha[c.abank][ai]);

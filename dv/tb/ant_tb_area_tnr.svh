@@ -78,11 +78,141 @@ class test_tnr_texture_kept extends ant_test;
   endtask
 endclass
 
+// THRESHOLDS AT THE CLAMP
+// EDGE and OCC are 10-bit, so either can equal 1023, the largest normalized difference. Then
+// every neighbour is averaged and no pixel is occluded, however far apart the values are. The
+// texture's same-colour neighbours lie more than 1023 apart on the noise scale of its dark
+// pixels, and each later frame's reference is the filtered frame before it, far from the
+// current one. The thresholds change from frame to frame, with both at 1023, both at 1022 and
+// one at 1023 with the other low.
+class test_tnr_thresholds_1023 extends ant_test;
+  int edge_limits[6] = '{1023, 1023, 1022, 1023, 12, 1023};
+  int occ_limits[6] = '{1023, 1023, 1022, 24, 1023, 1023};
+
+  function new(ant_env e);
+    super.new(e);
+  endfunction
+
+  // Inverse sigma of a shot-noise sensor at the middle of each entry's companded range
+  function void fill_tables();
+    int p;
+    int v;
+    for (int i = 0; i < 64; i++) begin
+      p = int'(ant_decompand(16'(1024 * i + 512)));
+      v = int'($floor(65536.0 / $sqrt(8.0 + real'(p / 4))));
+      for (int b = 0; b < 2; b++) begin
+        tables.sigma[b][i] = 16'(v > 65535 ? 65535 : v);
+        tables.alpha[b][i] = 8'(230 - 4 * i > 0 ? 230 - 4 * i : 0);
+      end
+    end
+    if (tables.sigma[0][0] != 16'd5619)
+      ant_log::error($sformatf("inverse sigma entry 0 is %0d, the case needs 5619",
+                               tables.sigma[0][0]));
+  endfunction
+
+  // Dark pixels near 0x300 once merged, among brighter ones up to 900 codes above black. Half of
+  // the pixels take a new level in every frame, so the reference is far from them whichever path
+  // the frame before took, and every pixel has a little noise of its own.
+  function int draw_level();
+    return rng.chance(40) ? rng.range(176, 208) : rng.range(240, 900);
+  endfunction
+
+  function void fill_scene(int frames);
+    int w = int'(cfg.width);
+    int h = int'(cfg.height);
+    int level[];
+    int v;
+    scene.kind = SCENE_FILE;
+    scene.file_frames = frames;
+    scene.file_pixels = new[3 * frames];
+    level = new[w * h];
+    foreach (level[i]) level[i] = draw_level();
+    for (int n = 0; n < frames; n++) begin
+      if (n > 0) foreach (level[i]) if (rng.chance(50)) level[i] = draw_level();
+      for (int e = 0; e < 3; e++) begin
+        scene.file_pixels[3*n+e] = new[w * h];
+        foreach (level[i]) begin
+          v = int'(cfg.black[e]) + int'(real'(level[i]) / cfg.ratio(e) + 0.5) + rng.range(-3, 3);
+          scene.file_pixels[3*n+e][i] = 12'(v < 0 ? 0 : v > 4095 ? 4095 : v);
+        end
+      end
+    end
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame frames[$];
+    ant_frame_result_t r;
+    int frame_count = $size(edge_limits);
+    cfg.width = 64;
+    cfg.height = 32;
+    cfg.expn = 1;
+    cfg.frac = 2;
+    cfg.tnr_en = 1;
+    cfg.me_en = 1;
+    cfg.cap = 200;
+    cfg.spwc = 3;
+    cfg.spwe = 4;
+    cfg.spwd = 6;
+    cfg.edge_limit = edge_limits[0];
+    cfg.occ = occ_limits[0];
+    cfg.derive();
+    fill_tables();
+    fill_scene(frame_count);
+    setup();
+    for (int n = 0; n < frame_count; n++) begin
+      frames.push_back(frame());
+      send(frames[n]);
+    end
+
+    // Thresholds of frame n are committed once frame n-1 has opened.
+    for (int n = 1; n < frame_count; n++) begin
+      env.wait_until(frames[n-1].start_cycle + longint'(4) * frames[n-1].line_period);
+      if (env.now() + 100 > frames[n].start_cycle)
+        ant_log::error($sformatf("no time left to commit the thresholds of frame %0d", n));
+      env.apb.write(ANT_REG_TNR_EDGE, 32'(edge_limits[n]));
+      env.apb.write(ANT_REG_TNR_OCC, 32'(occ_limits[n]));
+      env.apb.write(ANT_REG_COMMAND, 32'h1);
+    end
+    env.drain();
+
+    // EVERY FRAME CHECKED, ONLY THE FIRST RESTARTED
+    if (env.sb.frames_data_checked != frame_count)
+      ant_log::error($sformatf("%0d frames checked with data, the test sends %0d",
+                               env.sb.frames_data_checked, frame_count));
+    for (int n = 0; n < frame_count; n++)
+    if (!env.sb.result_of(env.sb.epoch, n, r)) ant_log::error($sformatf("frame %0d never closed", n));
+    else if (r.restarted != (n == 0))
+      ant_log::error($sformatf("frame %0d restarted %0d, expected %0d", n, r.restarted, n == 0));
+
+    // The model must have met clamped differences on both sides of the limit, in the kernel and
+    // in the occlusion test.
+    ant_log::info($sformatf(
+                  "clamped differences: %0d taps at EDGE 1023, %0d at 1022, %0d pixels at OCC 1023, %0d at 1022",
+                  ant_model_tnr::clamped_taps[1023],
+                  ant_model_tnr::clamped_taps[1022],
+                  ant_model_tnr::clamped_pixels[1023],
+                  ant_model_tnr::clamped_pixels[1022]
+                  ));
+    if (ant_model_tnr::clamped_taps[1023] == 0)
+      ant_log::error("no spatial tap passed 1023 while EDGE was 1023");
+    if (ant_model_tnr::clamped_pixels[1023] == 0)
+      ant_log::error("no pixel with a reference passed 1023 while OCC was 1023");
+    if (ant_model_tnr::clamped_taps[1022] == 0)
+      ant_log::error("no spatial tap passed 1023 while EDGE was 1022");
+    if (ant_model_tnr::clamped_pixels[1022] == 0)
+      ant_log::error("no pixel with a reference passed 1023 while OCC was 1022");
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_tnr(string name, ant_env env);
   case (name)
     "tnr_texture_kept": begin
       test_tnr_texture_kept t = new(env);
+      return t;
+    end
+    "tnr_thresholds_1023": begin
+      test_tnr_thresholds_1023 t = new(env);
       return t;
     end
     default: return null;
