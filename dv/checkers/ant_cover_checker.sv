@@ -664,6 +664,19 @@ module ant_cover_checker #(
   c_object_entering_across_tile_edge :
   cover property (@(posedge clk) disable iff (!rst_n) object_entering);
 
+  // DENOISER THRESHOLDS AT THE CLAMP
+  // A beat enters the denoiser in a frame whose EDGE, or with a reference whose OCC, is 1023,
+  // the clamp of the normalized difference. The merged pixels are not on these ports, so the
+  // test counts from the model whether differences passed the clamp.
+  c_edge_at_clamp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      me_fire && me_cfg[ANT_CFG_TNR_EN_LSB] &&
+      field(me_cfg, ANT_CFG_EDGE_LSB, ANT_CFG_EDGE_W) == 1023);
+  c_occ_at_clamp_with_reference :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      me_fire && me_cfg[ANT_CFG_TNR_EN_LSB] && me_out_mev[ANT_MEV_USE_REF] &&
+      field(me_cfg, ANT_CFG_OCC_LSB, ANT_CFG_OCC_W) == 1023);
+
   // FLAT NOISY SCENE WITH THE SEARCH ON
   // The flat scene is one level per exposure plus noise of up to 12 codes either way, so every
   // trusted pixel of a frame lies within 24 codes of the others on every enabled exposure.
