@@ -299,6 +299,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - tables_reset
      - No table written after reset for frames 0 and 1. Noise bank 0 written in the blanking before frame 2, and noise, sigma and alpha bank 1 during frame 2 while bank 0 is selected. Bank 1 selected by a commit from frame 4
      - Frames 1 to 5 run with a reference
+   * - tnr_thresholds_1023
+     - One exposure, F = 2, 64 x 32, TNR_EN and ME_EN on, TNR_CAP 200, spatial weights 3, 4 and 6, inverse sigma entry i = 65536 / sqrt(8 + p / 4) with p = decompand(1024 i + 512), alpha entry i = 230 - 4i and 0 from i = 58. A texture of dark pixels near 0x300 once merged among brighter ones up to 3,600, half of whose pixels take a new level every frame. Six frames with EDGE and OCC committed per frame as 1023 and 1023 (frames 0 and 1), 1022 and 1022, 1023 and 24, 12 and 1023, and 1023 and 1023
+     - Every frame checked, only frame 0 restarted. The model met spatial taps and pixels with a reference whose normalized difference passed 1023 before the clamp, both with EDGE and OCC at 1023 and with them at 1022
    * - motion_global
      - ME_EN = 1, 128 x 64. Eight frames of a texture moving by exactly (16, 16), (-16, -16), (14, -14), (-14, 14), (16, -14), (-14, 16) and (2, 0) from frame to frame, then three frames of a flat noisy scene
      - Ten frames with a reference, refine requests seen, beats with each of the six large vectors
@@ -360,7 +363,7 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
 Cover points
 ------------
 
-The 77 cover points are every SVA ``cover property`` of the ``make coverage`` build. 74 are in ``dv/checkers/ant_cover_checker.sv``. Its main module is bound to ``ant_top`` and sees its ports and the interfaces between the units, and a small one holding ``c_pool_deepest`` is bound into ``ant_ing_pool``. The other three are in the unit checkers of ``ant_ing`` and ``ant_me``. Verilator counts them under ``--coverage-user``. ``make coverage`` fails when a point is never hit in the whole list and ``dv/coverage_waivers.txt`` gives no reason for it in its ``[cover]`` section.
+The 79 cover points are every SVA ``cover property`` of the ``make coverage`` build. 76 are in ``dv/checkers/ant_cover_checker.sv``. Its main module is bound to ``ant_top`` and sees its ports and the interfaces between the units, and a small one holding ``c_pool_deepest`` is bound into ``ant_ing_pool``. The other three are in the unit checkers of ``ant_ing`` and ``ant_me``. Verilator counts them under ``--coverage-user``. ``make coverage`` fails when a point is never hit in the whole list and ``dv/coverage_waivers.txt`` gives no reason for it in its ``[cover]`` section.
 
 Stimulus is classified by value where the ports carry no label:
 
@@ -459,6 +462,9 @@ Stimulus is classified by value where the ports carry no label:
    * - ``c_motion_after_restart``
      - A non-zero vector in a frame with a reference after a restarted frame other than frame 0
      - ``me_out_*``
+   * - ``c_edge_at_clamp``, ``c_occ_at_clamp_with_reference``
+     - A beat entering the denoiser with TNR_EN and EDGE = 1023 in the bank of its parity, and one with a reference and OCC = 1023. The pixels are not visible here, and ``tnr_thresholds_1023`` counts the differences that passed the clamp from the model
+     - ``me_out_*``, shadow banks
    * - ``c_pool_deepest``
      - The pool holds 54 lines with three exposures at a stagger of 16 and 32 lines, and the aligned output has not been held in the frame. Exposure 2's line y arrives one period late, behind exposure 1's line of that period, and leaves while its line y+1 starts
      - ``ant_ing`` pool, C0, started exposures
