@@ -248,6 +248,13 @@ class ant_runner;
         end
       end
     endcase
+
+    // NAME LOOKUP
+    if ($test$plusargs("TEST_LOOKUP")) begin
+      $display("TEST FOUND %s", name);
+      return;
+    end
+
     ant_log::info($sformatf("test %s seed %0d", name, seed));
     t.run();
   endtask

@@ -60,6 +60,13 @@ class ant_ltm_runner;
         end
       end
     endcase
+
+    // NAME LOOKUP
+    if ($test$plusargs("TEST_LOOKUP")) begin
+      $display("TEST FOUND %s", name);
+      return;
+    end
+
     ant_ltm_log::info($sformatf("test %s seed %0d", name, seed));
     t.run();
   endtask
