@@ -56,10 +56,17 @@ regs:
 # MUTANTS
 # A mutant run builds its own copy of the tree and runs the one test named in its row.
 MUTANT_SIM := $(BUILD)/sim/obj/Vant_tb_top
-.PHONY: mutant-test mutants
+.PHONY: mutant-test mutant-lookup mutants
 mutant-test: $(MUTANT_SIM)
 	$(MUTANT_SIM) +TEST=$(T) +SEED=$(S) +verilator+seed+$(S) +verilator+rand+reset+2 > $(BUILD)/mutant_$(T).log 2>&1; \
 	grep -q "^TEST PASSED" $(BUILD)/mutant_$(T).log && ! grep -qE "%Error|Assertion failed" $(BUILD)/mutant_$(T).log
+
+# Before any mutant runs, the unmutated build looks up every test named in T without running it.
+mutant-lookup: $(SIM_BIN)
+	@status=0; for name in $(T); do \
+	  $(SIM_BIN) +TEST=$$name +TEST_LOOKUP | grep -x "TEST FOUND $$name" || \
+	    { echo "TEST MISSING $$name"; status=1; }; \
+	done; exit $$status
 
 # Each mutant builds with MUTANT_SIM_JOBS compiler jobs, and most of its objects come from the
 # compiler cache.

@@ -46,10 +46,11 @@ step regs 1 "" 'make regs'
 
 # TONE MAPPER
 # Its test list runs once, in the instrumented build, which fails on a failing run as well as on
-# coverage.
+# coverage. The mutants look their tests up in the plain build, which the scene runs use too.
 step ltm-coverage 2 "" 'make ltm-coverage LTM_SIM_JOBS=$n LTM_COV_JOBS=$n'
-step ltm-mutants 3 "" 'make ltm-mutants LTM_MUTANT_JOBS=$n'
-step ltm-accuracy 1 "" 'make ltm-accuracy'
+step build-ltm 2 "" 'make ltm-sim LTM_SIM_JOBS=$n'
+step ltm-mutants 3 "build-ltm" 'make ltm-mutants LTM_MUTANT_JOBS=$n'
+step ltm-accuracy 1 "build-ltm" 'make ltm-accuracy'
 step ltm-unit 2 "" 'make ltm-unit SIM_JOBS=$n'
 step ltm-formal 2 "" 'make ltm-formal LTM_FORMAL_JOBS=$n'
 step ltm-lint 1 "" 'make ltm-lint'

@@ -15,6 +15,13 @@ MAX_WAIVED = 2
 XPROP_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "3600"))
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "build", "test"]
 
+# Test targets a row can name, each with the target that looks its test up in the unmutated build
+# and the log its run leaves in the mutant's build folder.
+RUNNERS = {
+    "mutant-test": ("mutant-lookup", "mutant_{T}.log"),
+    "ltm-mutant-test": ("ltm-mutant-lookup", "ltm_mutant_{T}_{S}.log"),
+}
+
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
     ("eq-ne", r"==", "!="),
@@ -166,11 +173,33 @@ def prepare(row):
     return work, build.returncode == 0
 
 
+def parse_test(test):
+    """Splits a test target with T= and S= into its parts, or raises ValueError with the reason."""
+    words = test.split()
+    if not words or words[0] not in RUNNERS:
+        raise ValueError(f"{words[0] if words else 'an empty test'} is no test target of the runner")
+    values = dict(word.split("=", 1) for word in words[1:] if "=" in word)
+    if len(words) != 3 or sorted(values) != ["S", "T"] or not re.fullmatch(r"\w+", values["T"]) \
+            or not re.fullmatch(r"\d+", values["S"]):
+        raise ValueError(f"{test} does not name one test as T=<name> S=<seed>")
+    return words[0], values["T"], values["S"]
+
+
 def run_test(work, test):
+    """Runs one test on a mutant: killed, survived, no-such-test or not-run."""
+    target, name, seed = parse_test(test)
     result = subprocess.run(["make", "-C", work, "BUILD=build"] + test.split(), capture_output=True, text=True)
     with open(os.path.join(work, "run.log"), "a") as handle:
         handle.write(f"== {test}\n" + result.stdout + result.stderr)
-    return result.returncode != 0
+    if result.returncode == 0:
+        return "survived"
+    # A failure counts as a kill only when the log shows that the runner started the test.
+    log = os.path.join(work, "build", RUNNERS[target][1].format(T=name, S=seed))
+    lines = open(log, errors="replace").read().splitlines() if os.path.exists(log) else []
+    if f"TEST FAILED {name}: no such test" in lines:
+        return "no-such-test"
+    started = re.compile(rf"\[\d+\] test {name} seed {seed}")
+    return "killed" if any(started.fullmatch(line) for line in lines) else "not-run"
 
 
 EQY_SCRIPT = """[gold]
@@ -278,7 +307,7 @@ def prove_unobservable(row, work):
     rtl = sorted(os.path.join(folder, name) for folder in ("rtl/common", os.path.dirname(row["file"]))
                  for name in os.listdir(os.path.join(work, folder)) if name.endswith(".v"))
     for name in ("unit", "check"):
-        shutil.copy(os.path.join("dv", "mutants", f"{unit}_{name}.sv"), os.path.join(work, f"{name}.sv"))
+        shutil.copy(os.path.join(work, "dv", "mutants", f"{unit}_{name}.sv"), os.path.join(work, f"{name}.sv"))
     with open(os.path.join(work, "query.ys"), "w") as handle:
         handle.write(XPROP_QUERY.format(unit=unit, rtl=" ".join(rtl), register=register))
     query = subprocess.run(["yosys", "-q", "-l", "query.log", "query.ys"], cwd=work,
@@ -307,14 +336,69 @@ def prove_unobservable(row, work):
     return result.returncode == 0 and status == "PASS"
 
 
+def committed(path):
+    """The text of a file in the committed tree, or None."""
+    result = subprocess.run(["git", "show", f"HEAD:{path}"], capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def module_of(source):
+    found = re.search(r"^\s*module\s+(\w+)", source or "", re.M)
+    return found.group(1) if found else ""
+
+
+def resolve(rows):
+    """Looks up every row's check in the committed tree, before any mutant runs, and returns the
+    reason of each row whose check cannot run, by id."""
+    reasons = {}
+    wanted = {}
+    for row in rows:
+        if row["test"].startswith("waived:"):
+            continue
+        test = row["test"].split(" known: ", 1)[0]
+        try:
+            if test.startswith("eqy:"):
+                # The proof reads the row's own module as its top, so that it cannot pass on a
+                # design the mutant is not in.
+                top = test.split(":", 1)[1]
+                module = module_of(committed(row["file"]))
+                if top != module:
+                    raise ValueError(f"eqy top {top or '(none)'} is not {module or 'a module'} of {row['file']}")
+            elif test.startswith("xprop:"):
+                unit = test.split(":", 1)[1]
+                for name in ("unit", "check"):
+                    path = f"dv/mutants/{unit}_{name}.sv"
+                    if not re.fullmatch(r"\w+", unit) or module_of(committed(path)) != f"mut_{unit}_{name}":
+                        raise ValueError(f"no harness module mut_{unit}_{name} in {path}")
+                reset_register(row)
+            else:
+                target, name, _ = parse_test(test)
+                wanted.setdefault(RUNNERS[target][0], {}).setdefault(name, []).append(row["id"])
+        except (ValueError, RuntimeError) as error:
+            reasons[row["id"]] = str(error)
+    # Test names are looked up in the unmutated build of the working tree, which is the committed
+    # tree in CI. A mutant's own log is checked again after its run.
+    for lookup, names in wanted.items():
+        result = subprocess.run(["make", "--no-print-directory", lookup, "T=" + " ".join(sorted(names))],
+                                capture_output=True, text=True)
+        found = set(re.findall(r"^TEST FOUND (\w+)$", result.stdout, re.M))
+        tail = "" if found else " (" + " | ".join((result.stdout + result.stderr).strip().splitlines()[-3:]) + ")"
+        for name, ids in names.items():
+            for ident in ids if name not in found else []:
+                reasons[ident] = f"make {lookup} finds no test {name}{tail}"
+    return reasons
+
+
 def check(row):
-    """Runs the row's check on a copy: killed, equivalent, survived, not-proved or build-error."""
+    """Runs the row's check on a copy: killed, equivalent, survived, not-proved, build-error,
+    no-such-test or not-run."""
     test = row["test"]
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     if test.startswith(("eqy:", "xprop:")):
-        archive = subprocess.run(["git", "archive", "HEAD", "rtl"], capture_output=True, check=True).stdout
+        archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv/mutants"], capture_output=True,
+                                 check=True).stdout
         subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
         if test.startswith("eqy:"):
             apply(row, work)
@@ -323,12 +407,7 @@ def check(row):
             proved = prove_unobservable(row, work)
         return "equivalent" if proved else "not-proved"
     work, built = prepare(row)
-    if not built:
-        verdict = "build-error"
-    elif not re.fullmatch(r"([a-z]+-)?mutant-test", (test.split() or [""])[0]):
-        verdict = "no-test"
-    else:
-        verdict = "killed" if run_test(work, test) else "survived"
+    verdict = run_test(work, test) if built else "build-error"
     # Each mutant's objects take about a third of a gigabyte; only its logs are kept.
     objects = os.path.join(work, "build")
     for name in os.listdir(objects) if os.path.isdir(objects) else []:
@@ -342,11 +421,14 @@ def judge(row):
     # A waived row names no check. A row listed as known names the check it is run with in front of
     # its reason, and it passes only by surviving that check, so that the list shrinks.
     if row["test"].startswith("waived:"):
-        return "waived"
-    if " known: " in row["test"]:
-        verdict = check(dict(row, test=row["test"].split(" known: ", 1)[0]))
-        return "known-survivor" if verdict in ("survived", "not-proved") else "known-" + verdict
-    return check(row)
+        return "waived", []
+    try:
+        if " known: " in row["test"]:
+            verdict = check(dict(row, test=row["test"].split(" known: ", 1)[0]))
+            return ("known-survivor" if verdict in ("survived", "not-proved") else "known-" + verdict), []
+        return check(row), []
+    except Exception as error:
+        return "error", [f"{type(error).__name__}: {error}"]
 
 
 def build_tail(row):
@@ -359,18 +441,24 @@ def build_tail(row):
 
 def run(args):
     rows = [row for row in load() if not args.only or row["id"] in args.only.split(",")]
+    unknown = sorted(set(args.only.split(",")) - {row["id"] for row in rows}) if args.only else []
+    reasons = resolve(rows)
+    runnable = [row for row in rows if row["id"] not in reasons]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(judge, rows))
+        results = dict(zip((row["id"] for row in runnable), pool.map(judge, runnable)))
     passed = failed = waived = known = 0
-    for row, verdict in zip(rows, verdicts):
+    for row in rows:
+        verdict, notes = results.get(row["id"]) or ("no-such-test", [reasons[row["id"]]])
         passed += verdict in ("killed", "equivalent")
         waived += verdict == "waived"
         known += verdict == "known-survivor"
         failed += verdict not in ("killed", "equivalent", "waived", "known-survivor")
         print(f"{row['id']} {row['unit']} {row['kind']} {verdict} ({row['test']})")
-        if verdict == "build-error":
-            for text in build_tail(row):
-                print(f"    {text}")
+        for text in notes + (build_tail(row) if verdict.endswith("build-error") else []):
+            print(f"    {text}")
+    for ident in unknown:
+        print(f"{ident} is not in {TABLE}")
+        failed += 1
     # The table may waive two rows at most, whoever runs it.
     all_waived = sum(row["test"].startswith("waived:") for row in load())
     if all_waived > MAX_WAIVED:
@@ -393,7 +481,11 @@ def check_lines(args):
                   f" (found at {', '.join(found) or 'no line'})")
             moved += 1
     print(f"{len(load()) - moved} rows at their lines, {moved} moved or gone")
-    return 0 if moved == 0 else 1
+    reasons = resolve(load())
+    for ident, reason in sorted(reasons.items()):
+        print(f"{ident}: {reason}")
+    print(f"{len(reasons)} rows name a check that cannot run")
+    return 0 if moved == 0 and not reasons else 1
 
 
 def explore(args):
@@ -416,7 +508,7 @@ def explore(args):
             print(f"{row['id']} build-error", flush=True)
             continue
         for test in ([args.first] if args.first else []) + tests:
-            if run_test(work, test):
+            if run_test(work, test) == "killed":
                 row["test"] = test
                 break
         print(f"{row['id']} {row['test'] or 'survived all tests'}", flush=True)
