@@ -235,6 +235,11 @@ Formal
 
 SymbiYosys proofs of the input unit's repaired geometry, frame timeout bound and progress, and of the output FIFO's credit bound, sit in ``formal/ltm`` at small sizes. Their properties are also written as concurrent SVA in the units' checkers, which every simulation runs. ``make ltm-formal`` runs the six tasks, and the README gives their results.
 
+Mutants
+=======
+
+``dv/mutants/ltm_mutants.tsv`` holds the tone mapper's one-line RTL faults. ``make ltm-mutants`` runs them with ``scripts/mutants.py`` under the rules of the main block's table (see its verification plan), which allow two waived rows. A row names the test that kills it (``ltm-mutant-test``), an x-propagation proof of a reset value (``xprop:`` with its harness in ``dv/mutants``) or a waiver with its reason. Before any mutant is built, every test is looked up in the unmutated build (``make ltm-mutant-lookup``) and every harness in the committed tree. A row whose check is not found fails as ``no-such-test``, and a failed test counts as a kill only when its log shows that the test started. The README gives the results.
+
 Not covered
 ===========
 

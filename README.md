@@ -68,7 +68,7 @@ The test command is `make ci` (CI runs it through `.ci/run`, which also installs
 
 `make sim`, `make sim-cov`, `make sim-macros` and `make sim-reduced` build the top-level testbench plain, with coverage counters, with the macro models and at reduced size. `make test TEST_COVERAGE=0` runs the list on the plain build.
 
-`scripts/ci.sh` runs these targets, the tone mapper's (see Local tone mapper) and the four builds side by side within the core count (`CI_CORES` sets another). The proofs and the coverage build start first, with the longest proof ahead of the others, the test list follows on the free cores, and every other step waits only for the build it uses. Each step prints one line with its result, its time, when it started, its cores and its processor time, and the last line gives the passed and failed checks.
+`scripts/ci.sh` runs these targets and the tone mapper's (see Local tone mapper) side by side with the four builds and `make ltm-sim`, within the core count (`CI_CORES` sets another). The proofs and the coverage build start first, with the longest proof ahead of the others, the test list follows on the free cores, and every other step waits only for the build it uses. Each step prints one line with its result, its time, when it started, its cores and its processor time, and the last line gives the passed and failed checks.
 
 Outside CI: `make full-frame` (three 3840 x 2160 frames), `make synth` (whole design), `make synth-unit-<unit>`, `make mem-table`, `make pnr` and `make gls`.
 
