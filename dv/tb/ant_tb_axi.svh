@@ -30,11 +30,18 @@ typedef struct {
   bit [31:0] addr;
 } ant_ar_rec_t;
 
+// ONE R BEAT AS THE MANAGER TOOK IT
+typedef struct {
+  longint cycle;
+  bit [31:0] addr;
+  bit [1:0] resp;
+} ant_r_rec_t;
+
 // AXI4 DRAM RESPONDER
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
 // and ready stalls, errors by address, a window in which it answers nothing, write responses held
-// back from a chosen burst on, read data held back from a chosen AR on while ARs are taken slowly,
-// ARREADY held low on request, AWREADY that waits for the burst's WVALID, and reset with the
+// back from a chosen burst on, read data held back from a chosen AR on, until released or for a
+// set number of cycles, while ARs are taken slowly, ARREADY held low on request, AWREADY that waits for the burst's WVALID, and reset with the
 // block. W beats may come before their AW. Every strobed write is kept with its cycle for the
 // scoreboard.
 class ant_axi_responder;
@@ -58,6 +65,8 @@ class ant_axi_responder;
   bit r_hold_armed;  // R held from the next AR at r_hold_addr
   bit [31:0] r_hold_addr;
   longint r_hold_from = -1;  // read count from which no R beat is sent, -1 for none
+  int r_hold_for = 0;  // cycles from the held AR until R flows again, 0 to wait for release_r()
+  longint r_hold_until = -1;
   int ar_pace_min = 0;  // while R is held, ARREADY high one cycle in ar_pace_min to ar_pace_max
   int ar_pace_max = 0;  // 0 for no pacing
   bit aw_after_w;  // AWREADY only once WVALID was seen for the burst
@@ -121,6 +130,8 @@ class ant_axi_responder;
   // READ AND WRITE TIMELINE
   ant_ar_rec_t ar_log[$];
   longint rd_err_cycles[$];  // R beats taken with SLVERR or DECERR
+  bit r_logged;  // keep every R beat in r_log
+  ant_r_rec_t r_log[$];
   longint ar_offered = -1;
 
   function new(virtual ant_axi_if v, virtual ant_sys_if s, ant_rng r);
@@ -157,8 +168,9 @@ class ant_axi_responder;
     ar_held = 0;
   endfunction
 
-  // Reads from the next AR at address addr on get no R beat until release_r(). ARs are still
-  // taken, and from that AR on at the ar_pace_min to ar_pace_max rate if it is set.
+  // Reads from the next AR at address addr on get no R beat until release_r(), or for r_hold_for
+  // cycles from that AR if it is set. ARs are still taken, and from that AR on at the ar_pace_min
+  // to ar_pace_max rate if it is set.
   function void hold_r_at(bit [31:0] addr);
     r_hold_armed = 1;
     r_hold_addr = addr;
@@ -167,6 +179,7 @@ class ant_axi_responder;
   function void release_r();
     r_hold_armed = 0;
     r_hold_from = -1;
+    r_hold_until = -1;
   endfunction
 
   function bit r_holding();
@@ -280,6 +293,10 @@ class ant_axi_responder;
       return;
     end
     stop = stopped();
+    if (r_hold_until >= 0 && now >= r_hold_until) begin
+      r_hold_from = -1;
+      r_hold_until = -1;
+    end
 
     // HANDSHAKES OF THIS EDGE
     if (vif.arvalid && ar_offered < 0) ar_offered = now;
@@ -294,6 +311,7 @@ class ant_axi_responder;
       if (r_hold_armed && vif.araddr == r_hold_addr) begin
         r_hold_armed = 0;
         r_hold_from = reads;
+        r_hold_until = (r_hold_for > 0) ? now + r_hold_for : -1;
         ar_pace_wait = 0;
       end
       rd_q.push_back(q);
@@ -303,6 +321,7 @@ class ant_axi_responder;
     end
     if (vif.rvalid && vif.rready) begin
       if (vif.rresp != 2'b00) rd_err_cycles.push_back(now);
+      if (r_logged) r_log.push_back('{now, rd_q[0].addr + 32'(r_beat * 32), vif.rresp});
       if (r_beat == rd_q[0].len) begin
         void'(rd_q.pop_front());
         r_beat = 0;
