@@ -470,6 +470,8 @@ class ant_model;
     end
     if (use_ref) ref_codes = refm.image[!p];
     ant_model_me::search(c, use_ref, spatial_row, companded, ref_codes, mvx, mvy);
+    foreach (mvx[ty])
+    foreach (mvx[ty][tx]) if (mvx[ty][tx] != 0 || mvy[ty][tx] != 0) o.moved_tiles++;
     ant_model_tnr::run(c, t, h.merged, use_ref, spatial_row, refm, p, mvx, mvy, o.pix, path);
     if (path_dir != "") write_path(path, c.width, c.height);
     path_frames++;

@@ -90,6 +90,7 @@ class ant_out_frame;
   bit [2:0] unt[];
   int unsigned number;
   bit unpredictable;
+  int moved_tiles;  // tiles whose vector is not zero
 endclass
 
 // WRITES OF A FRAME WHOSE BUFFER A GIVE-UP OR A MISSED DEADLINE LEAVES INVALID

@@ -7,6 +7,7 @@ typedef struct {
   bit whole;
   int errors;
   longint end_cycle;
+  int moved_tiles;  // tiles the model gave a vector other than zero
 } ant_frame_result_t;
 
 // FRAME CUT BY A RESET
@@ -322,7 +323,7 @@ class ant_scoreboard;
 
   function void frame_done(bit whole);
     results.push_back('{epoch, int'(cur.number), cur.restarted, cur.unpredictable, whole, cur_errors,
-                        sink.last_cycle});
+                        sink.last_cycle, cur.moved_tiles});
     frames_checked++;
     if (!cur.unpredictable) frames_data_checked++;
     if (cur.restarted) frames_restarted++;
