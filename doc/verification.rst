@@ -353,6 +353,12 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - me_enable_toggle
      - Twelve frames, W = 256 on even seeds and 512 on odd ones, H = 128, three exposures. ME_EN committed per frame as 0, 1, 0, 1, 1, 0, 1 and then at random, the reference valid from frame 1 on. A texture with a distinct even global step per frame and a 64 x 48 object with its own motion. Read latency of 4 to 12 line periods with R gaps, and 30 to 40 line periods for the reads of the last 24 lines of every ME_EN = 0 frame, so that its fill ends after its last input line (REF_RD_WDOG at 65535)
      - Every frame matches, frame 0 restarted and no later one, refine requests in ME_EN = 1 frames only, each searched frame's global step and object vector reach the denoiser, and at least one ME_EN = 0 frame had its fill end after its input
+   * - me_late_fill
+     - One exposure, TNR_EN on, F = 2, 64 x 16, line period 40 with 40 periods of blanking, REF_RD_WDOG 65535. A texture moving 4 pixels right every frame and 2 lines down every other frame, ME_EN committed per frame as 1, 1, 0, 1. ARREADY, AWREADY and WREADY high, R 20 to 40 cycles after its AR and B 5 to 30 cycles after WLAST, except that every R beat is withheld for 1,200 cycles from the first AR of frames 2 and 3, so that both fills arrive after the frame's last input line
+     - Every frame matches, frame 0 restarted and no later one, every fill beat of frames 2 and 3 more than one line period after the frame's last input line on the sensor port, and frame 3 has tiles with a non-zero vector in the model
+   * - me_late_fill_stop
+     - As ``me_late_fill`` with five frames and ME_EN 1, 1, 0, 1, 1. SLVERR on word 2 of line 15 of frame 2's reference, removed when frame 3 starts, and R withheld in frames 2 and 4
+     - Every frame matches, the one error beat more than one line period after frame 2's last input line, frame 3 restarted with no AR, every fill beat of frames 2 and 4 more than one line period after the frame's last input line, frame 4 has tiles with a non-zero vector in the model, RD_ERR 1 and REF_RESTART 2
    * - me_full_frame
      - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
      - As ``me_full_width``

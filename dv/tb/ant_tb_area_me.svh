@@ -486,6 +486,253 @@ class test_me_enable_toggle extends test_motion;
   endtask
 endclass
 
+// REFERENCE FILL AFTER THE FRAME'S INPUT
+// One 64 x 16 exposure whose texture moves 4 pixels right every frame and 2 lines down every
+// other frame, ME_EN 1, 1, 0, 1 committed frame by frame. From the first AR of frames 2 and 3 the
+// memory holds R for 1,200 cycles, so each of their fills lands after the frame's last input line.
+// Frame 2 has ME_EN 0, so its tile row is done before its fill arrives, and frame 3 must still
+// wait for its own reference rows.
+class test_me_late_fill extends test_motion;
+  localparam int PERIOD = 40;
+  localparam int HOLD = 1200;
+  localparam int BLANKING = 40;  // periods, so each frame starts once the one before is written
+  int me_pattern[$] = '{1, 1, 0, 1};
+  bit held[$] = '{0, 0, 1, 1};
+  int searched_frame = 3;  // the frame whose vectors a stale reference would change
+  int steps[$];
+  ant_sensor_frame frames[$];
+  longint input_end[$];  // last beat of each frame's line H-1
+
+  function new(ant_env e);
+    super.new(e);
+    cfg.width = 64;
+    cfg.height = 16;
+    cfg.expn = 1;
+    cfg.frac = 2;
+
+    // The scene scales its texture to the longest ratio, which keeps it below the clip of the one
+    // exposure at 4.0.
+    cfg.ratio1 = 'h0400;
+    cfg.ratio2 = 'h0400;
+    cfg.tnr_en = 1;
+    cfg.period = PERIOD;
+    cfg.derive();
+    cfg.rd_wdog = 65535;
+  endfunction
+
+  virtual function void knobs();
+    env.sink.ready_percent = 100;
+    env.sink.stall_permille = 0;
+    env.axi.ar_ready_percent = 100;
+    env.axi.aw_ready_percent = 100;
+    env.axi.w_ready_percent = 100;
+    env.axi.lat_min = 20;
+    env.axi.lat_max = 40;
+    env.axi.r_gap_percent = 0;
+    env.axi.b_lat_min = 5;
+    env.axi.b_lat_max = 30;
+    env.axi.r_hold_for = HOLD;
+    env.axi.r_logged = 1;
+  endfunction
+
+  function bit [31:0] fill_base(int n);
+    return (n % 2 == 0) ? cfg.base_b : cfg.base_a;
+  endfunction
+
+  // Called once the frames are on the timeline, before any of them starts.
+  virtual function void faults();
+  endfunction
+
+  // Called at the start of frame n, after its hold is armed.
+  virtual task frame_started(int n);
+  endtask
+
+  // INPUT AS THE SENSOR PORT CARRIED IT
+  task watch_input();
+    int lines = 0;
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.sys.rst_n && env.sen.tvalid) begin
+        if (env.sen.tuser[0]) lines = 0;
+        if (env.sen.tlast) begin
+          lines++;
+          if (lines == int'(cfg.height)) input_end.push_back(env.now());
+        end
+      end
+    end
+  endtask
+
+  // FILL BEATS OF FRAME n
+  // R beats taken between the frame's start and the next frame's start at addresses of its
+  // reference buffer.
+  function void fill_beats(int n, ref ant_r_rec_t beats[$]);
+    bit [31:0] base = fill_base(n);
+    bit [31:0] upto = base + 32'(int'(cfg.height)) * 32'(cfg.pitch);
+    longint next = (n + 1 < frames.size()) ? frames[n+1].start_cycle : env.now();
+    beats.delete();
+    foreach (env.axi.r_log[i])
+    if (env.axi.r_log[i].cycle >= frames[n].start_cycle && env.axi.r_log[i].cycle < next &&
+        env.axi.r_log[i].addr >= base && env.axi.r_log[i].addr < upto)
+      beats.push_back(env.axi.r_log[i]);
+  endfunction
+
+  // Every fill beat of a held frame comes more than a line period after its last input line, by
+  // when a row that needs no reference has its vectors. Every line of the reference is read, also
+  // after an error beat.
+  function void check_late(int n, int expected_beats);
+    ant_r_rec_t beats[$];
+    longint first = -1;
+    longint last = -1;
+    fill_beats(n, beats);
+    foreach (beats[i]) begin
+      if (first < 0 || beats[i].cycle < first) first = beats[i].cycle;
+      if (beats[i].cycle > last) last = beats[i].cycle;
+    end
+    if (beats.size() != expected_beats) begin
+      ant_log::error($sformatf("frame %0d: %0d fill beats, expected %0d", n, beats.size(),
+                               expected_beats));
+    end else begin
+      ant_log::info($sformatf(
+          "frame %0d ME_EN %0d: last input line ends at %0d, fill beats at %0d to %0d, from the frame start",
+          n, me_pattern[n], input_end[n] - frames[n].start_cycle, first - frames[n].start_cycle,
+          last - frames[n].start_cycle));
+      if (first <= input_end[n] + longint'(PERIOD))
+        ant_log::error($sformatf("frame %0d: a fill beat in cycle %0d, its last input line ended in %0d",
+                                 n, first, input_end[n]));
+    end
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame f;
+    ant_frame_result_t r;
+    int frame_count = me_pattern.size();
+
+    for (int n = 1; n < frame_count; n++) begin
+      steps.push_back(-4);
+      steps.push_back((n % 2 == 1) ? -2 : 0);
+    end
+    scene = shift_scene(32'h1a7ef1, steps);
+    cfg.me_en = me_pattern[0];
+    setup();
+    for (int n = 0; n < frame_count; n++) begin
+      f = frame(0, 0);
+      f.vblank = (BLANKING > f.min_vblank()) ? BLANKING : f.min_vblank();
+      frames.push_back(f);
+      send(f);
+    end
+    faults();
+    ant_log::info($sformatf("late fill: %s, ME_EN %p, R held %0d cycles in frames %p",
+                            cfg.describe(), me_pattern, HOLD, held));
+    fork
+      watch_input();
+    join_none
+
+    // ME_EN of frame n is committed once frame n-1 has opened, and R is held from the first AR
+    // of a held frame's fill.
+    for (int n = 0; n < frame_count; n++) begin
+      if (n > 0) begin
+        env.wait_until(frames[n-1].start_cycle + longint'(4 * PERIOD));
+        cfg.me_en = me_pattern[n];
+        env.apb.write(ANT_REG_CTRL, cfg.ctrl_word());
+        env.apb.write(ANT_REG_COMMAND, 32'h1);
+        if (env.now() + 2 * PERIOD > frames[n].start_cycle)
+          ant_log::error($sformatf("ME_EN of frame %0d committed in cycle %0d, too close to its start",
+                                   n, env.now()));
+      end
+      env.wait_until(frames[n].start_cycle - 1);
+      if (held[n]) env.axi.hold_r_at(fill_base(n));
+      frame_started(n);
+    end
+    env.drain();
+
+    // EVERY FRAME CHECKED
+    if (env.sb.frames_checked != frame_count || env.sb.frames_data_checked != frame_count)
+      ant_log::error($sformatf("%0d frames checked (%0d with data), the test sends %0d",
+                               env.sb.frames_checked, env.sb.frames_data_checked, frame_count));
+    if (input_end.size() != frame_count)
+      ant_log::error($sformatf("%0d frames ended at the input, the test sends %0d",
+                               input_end.size(), frame_count));
+    for (int n = 0; n < frame_count; n++)
+    if (env.sb.result_of(env.sb.epoch, n, r))
+      ant_log::info($sformatf("frame %0d ME_EN %0d restarted %0d: %0d tiles with a vector in the model",
+                              n, me_pattern[n], r.restarted, r.moved_tiles));
+
+    // THE CASE WAS REACHED
+    if (input_end.size() == frame_count)
+      for (int n = 0; n < frame_count; n++)
+      if (held[n]) check_late(n, int'(cfg.height) * int'(cfg.width) / 16);
+    if (!env.sb.result_of(env.sb.epoch, searched_frame, r))
+      ant_log::error($sformatf("frame %0d never closed", searched_frame));
+    else if (r.restarted || r.moved_tiles == 0)
+      ant_log::error($sformatf("frame %0d: restarted %0d, %0d tiles with a vector in the model, the case needs a search that moves",
+                               searched_frame, r.restarted, r.moved_tiles));
+    checks();
+    expect_counter(ANT_EV_POOL_FULL, 0);
+    expect_counter(ANT_EV_LINE_DROP, 0);
+    expect_counter(ANT_EV_FRAME_DROP, 0);
+    expect_counter(ANT_EV_LINE_MISSING, 0);
+  endtask
+
+  virtual task checks();
+    expect_reference_used(frames.size() - 1);
+    expect_counter(ANT_EV_REF_RESTART, 1);
+  endtask
+endclass
+
+// LATE FILL STOP
+// As the late fill, with SLVERR on one word of reference line 15 in frame 2, which has ME_EN 0.
+// The error beat and the stop beat come after frame 2's tile row is done. A read error leaves
+// both buffers invalid, so frame 3 restarts and issues no read, and frame 4, with ME_EN 1 and its
+// fill held, is the first frame after the stop that searches.
+class test_me_late_fill_stop extends test_me_late_fill;
+  localparam int ERROR_LINE = 15;
+  localparam int ERROR_WORD = 2;
+  bit [31:0] error_addr;
+
+  function new(ant_env e);
+    super.new(e);
+    me_pattern = '{1, 1, 0, 1, 1};
+    held = '{0, 0, 1, 0, 1};
+    searched_frame = 4;
+  endfunction
+
+  function void faults();
+    error_addr = fill_base(2) + 32'(ERROR_LINE) * 32'(cfg.pitch) + 32'(32 * ERROR_WORD);
+    env.read_error(error_addr, error_addr + 31, ANT_AXI_RESP_SLVERR);
+  endfunction
+
+  // Frame 2's reads are over long before frame 3 starts, and frame 4 reads the same buffer.
+  task frame_started(int n);
+    if (n == 3) env.clear_errors();
+  endtask
+
+  task checks();
+    ant_frame_result_t r;
+    ant_r_rec_t beats[$];
+    int errors = 0;
+    fill_beats(2, beats);
+    foreach (beats[i])
+    if (beats[i].resp != ANT_AXI_RESP_OKAY) begin
+      errors++;
+      if (beats[i].addr != error_addr || input_end.size() < 3 ||
+          beats[i].cycle <= input_end[2] + longint'(PERIOD))
+        ant_log::error($sformatf("error beat at %08h in cycle %0d, expected at %08h after cycle %0d",
+                                 beats[i].addr, beats[i].cycle, error_addr,
+                                 input_end.size() < 3 ? -1 : input_end[2] + longint'(PERIOD)));
+    end
+    if (errors != 1) ant_log::error($sformatf("%0d error beats in frame 2's fill, expected 1", errors));
+    if (!env.sb.result_of(env.sb.epoch, 3, r) || !r.restarted)
+      ant_log::error("frame 3 did not restart after frame 2's read error");
+    foreach (env.axi.ar_log[i])
+    if (env.axi.ar_log[i].cycle >= frames[3].start_cycle && env.axi.ar_log[i].cycle < frames[4].start_cycle)
+      ant_log::error($sformatf("AR at %08h in cycle %0d, frame 3 runs without a reference",
+                               env.axi.ar_log[i].addr, env.axi.ar_log[i].cycle));
+    expect_reference_used(3);
+    expect_counter(ANT_EV_RD_ERR, 1);
+    expect_counter(ANT_EV_REF_RESTART, 2);
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_me(string name, ant_env env);
   case (name)
@@ -503,6 +750,14 @@ function automatic ant_test make_test_me(string name, ant_env env);
     end
     "me_enable_toggle": begin
       test_me_enable_toggle t = new(env);
+      return t;
+    end
+    "me_late_fill": begin
+      test_me_late_fill t = new(env);
+      return t;
+    end
+    "me_late_fill_stop": begin
+      test_me_late_fill_stop t = new(env);
       return t;
     end
     default: return null;
