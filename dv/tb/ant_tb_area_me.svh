@@ -664,8 +664,9 @@ class test_me_late_fill extends test_motion;
     if (!env.sb.result_of(env.sb.epoch, searched_frame, r))
       ant_log::error($sformatf("frame %0d never closed", searched_frame));
     else if (r.restarted || r.moved_tiles == 0)
-      ant_log::error($sformatf("frame %0d: restarted %0d, %0d tiles with a vector in the model, the case needs a search that moves",
-                               searched_frame, r.restarted, r.moved_tiles));
+      ant_log::error($sformatf(
+          "frame %0d: restarted %0d, %0d tiles with a vector in the model, the case needs a search that moves",
+          searched_frame, r.restarted, r.moved_tiles));
     checks();
     expect_counter(ANT_EV_POOL_FULL, 0);
     expect_counter(ANT_EV_LINE_DROP, 0);
@@ -720,11 +721,13 @@ class test_me_late_fill_stop extends test_me_late_fill;
                                  beats[i].addr, beats[i].cycle, error_addr,
                                  input_end.size() < 3 ? -1 : input_end[2] + longint'(PERIOD)));
     end
-    if (errors != 1) ant_log::error($sformatf("%0d error beats in frame 2's fill, expected 1", errors));
+    if (errors != 1)
+      ant_log::error($sformatf("%0d error beats in frame 2's fill, expected 1", errors));
     if (!env.sb.result_of(env.sb.epoch, 3, r) || !r.restarted)
       ant_log::error("frame 3 did not restart after frame 2's read error");
     foreach (env.axi.ar_log[i])
-    if (env.axi.ar_log[i].cycle >= frames[3].start_cycle && env.axi.ar_log[i].cycle < frames[4].start_cycle)
+    if (env.axi.ar_log[i].cycle >= frames[3].start_cycle &&
+        env.axi.ar_log[i].cycle < frames[4].start_cycle)
       ant_log::error($sformatf("AR at %08h in cycle %0d, frame 3 runs without a reference",
                                env.axi.ar_log[i].addr, env.axi.ar_log[i].cycle));
     expect_reference_used(3);

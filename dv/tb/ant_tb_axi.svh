@@ -41,9 +41,10 @@ typedef struct {
 // A sparse word memory behind in-order read and write queues, with random latency, random gaps
 // and ready stalls, errors by address, a window in which it answers nothing, write responses held
 // back from a chosen burst on, read data held back from a chosen AR on, until released or for a
-// set number of cycles, while ARs are taken slowly, ARREADY held low on request, AWREADY that waits for the burst's WVALID, and reset with the
-// block. W beats may come before their AW. Every strobed write is kept with its cycle for the
-// scoreboard.
+// set number of cycles, while ARs are taken slowly, ARREADY held low on request, AWREADY that
+// waits for the burst's WVALID, and reset with the block. W beats may come before their AW. Every
+// strobed write and, on request, every R beat is kept with its cycle for the scoreboard and the
+// tests.
 class ant_axi_responder;
   virtual ant_axi_if vif;
   virtual ant_sys_if sys;
