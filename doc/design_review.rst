@@ -219,3 +219,18 @@ These faults were found by tests and proofs after the RTL was written. They were
      - medium
      - AR handshakes restart the count only while no read is outstanding.
      - ``bus_r_withheld``, ``unit_ref``, formal ``ref_count``, checker ``ap_rd_wdog_due``
+   * - TR9
+     - TNR_EDGE and TNR_OCC are 1023 on a texture whose same-colour neighbours lie more than 1023 apart on their noise scale. The edge test and the occlusion test compared the unsaturated difference, so those neighbours were left out and those pixels took the spatial path, where min(1023, nd) takes every neighbour and blends every pixel.
+     - medium
+     - Both compares take the difference saturated at 1023.
+     - ``tnr_thresholds_1023``, cover points ``c_edge_at_clamp`` and ``c_occ_at_clamp_with_reference``
+   * - TR10
+     - A frame with ME_EN 0 and a reference has its only tile row done as soon as its lines are in, and its fill arrives 600 cycles later. The search cleared its count of reference rows at the frame's last tile row, so the late fill counted for the next frame, whose tile row was searched on the binned rows of the frame before.
+     - high
+     - The count of reference rows and the fill-stopped flag are cleared at the next decision handshake, which follows the last fill beat of the frame before and precedes the new frame's fill.
+     - ``me_late_fill``, ``unit_me``
+   * - TR11
+     - A line of 1,024 beats or more ends with TLAST, as two lines merged by a lost TLAST at W = 2048 do. The port formed the end beat's total in 10 bits, so it wrapped to 0 and the line was tagged short, padded and untrusted, instead of long and truncated.
+     - medium
+     - The end beat's total has 11 bits.
+     - ``repair_long_lines``, ``unit_ing``
