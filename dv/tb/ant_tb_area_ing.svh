@@ -209,6 +209,163 @@ class test_ing_held_output extends ant_test;
   endtask
 endclass
 
+// LINES OF 1,024 BEATS AND MORE
+// Lengths of the lines that end with tlast on s_axis, taken from the stimulus at the port.
+class ant_ing_length_watch;
+  virtual ant_sensor_if sen;
+  int lengths[$];
+
+  function new(virtual ant_sensor_if s);
+    sen = s;
+  endfunction
+
+  task run();
+    bit active = 0;
+    int exposure = 0;
+    int beats = 0;
+    forever begin
+      @(posedge sen.clk);
+      if (!sen.tvalid) continue;
+      if (!active || sen.tuser[0] || int'(sen.tuser[2:1]) != exposure) beats = 0;
+      active = 1;
+      exposure = int'(sen.tuser[2:1]);
+      beats++;
+      if (sen.tlast) begin
+        lengths.push_back(beats);
+        active = 0;
+      end
+    end
+  endtask
+
+  // Lengths above the given number of beats, sorted, and the list cleared.
+  function void take_long(int above, ref int found[$]);
+    found.delete();
+    foreach (lengths[i]) if (lengths[i] > above) found.push_back(lengths[i]);
+    found.sort();
+    lengths.delete();
+  endfunction
+endclass
+
+// Lines of 1,023 to 2,049 beats that end with tlast are long and never short. Three exposures at
+// W = 128, then one, then one at W = 3840, where a line that loses its tlast runs into the next
+// and ends as one line of 2 W/4 beats. The line period holds the longest line and two short ones,
+// and no two long lines share a period at any stagger.
+class test_repair_long_lines extends ant_test;
+  localparam int Longest = 2049;
+
+  ant_ing_length_watch watch;
+  int frames;
+  int long_lines;
+
+  function new(ant_env e);
+    super.new(e);
+  endfunction
+
+  function void add_long(ant_sensor_frame f, int e, int y, int beats, ref int planned[$]);
+    f.add(ant_fault::make(FAULT_LONG, e, y, beats - int'(cfg.width) / 4));
+    planned.push_back(beats);
+  endfunction
+
+  task send_counted(ant_sensor_frame f);
+    send(f);
+    frames++;
+  endtask
+
+  task next_set();
+    env.drain();
+    env.write_set(cfg);
+    scene.follow(cfg);
+  endtask
+
+  // Lines longer than W/4 sent since the last call must be exactly those planned.
+  task expect_sent(string part, int planned[$]);
+    int found[$];
+    int reached = 0;
+    env.drain();
+    watch.take_long(int'(cfg.width) / 4, found);
+    planned.sort();
+    if (found != planned)
+      ant_log::error($sformatf("%s: long lines ended by tlast %p, planned %p", part, found,
+                               planned));
+    foreach (found[i]) if (found[i] >= 1024) reached++;
+    if (reached == 0) ant_log::error($sformatf("%s: no line of 1,024 beats or more sent", part));
+    ant_log::info($sformatf("%s: %0d lines of 1,024 beats or more ended by tlast", part, reached));
+    long_lines += found.size();
+  endtask
+
+  virtual task body();
+    ant_sensor_frame f;
+    int planned[$];
+    int lengths[2][4] = '{'{1024, 1023, Longest, 1025}, '{1025, Longest, 1023, 1024}};
+    int half;
+
+    watch = new(env.sen);
+    fork
+      watch.run();
+    join_none
+    env.max_cycles = 5000000;
+
+    // THREE EXPOSURES
+    cfg.period = Longest + int'(cfg.width) + 64;
+    cfg.derive();
+    setup();
+    send_counted(frame());
+    for (int n = 0; n < 2; n++) begin
+      f = frame();
+      add_long(f, 0, 1, lengths[n][0], planned);
+      add_long(f, 1, 2, lengths[n][1], planned);
+      add_long(f, 1, 10, lengths[n][2], planned);
+      add_long(f, 2, 20, lengths[n][3], planned);
+      send_counted(f);
+    end
+    expect_sent("three exposures", planned);
+
+    // ONE EXPOSURE
+    planned.delete();
+    cfg.expn = 1;
+    next_set();
+    f = frame();
+    add_long(f, 0, 1, 1023, planned);
+    add_long(f, 0, 5, 1024, planned);
+    add_long(f, 0, 9, 1025, planned);
+    add_long(f, 0, 13, Longest, planned);
+    send_counted(f);
+    send_counted(frame());
+    expect_sent("one exposure", planned);
+
+    // MERGED LINES AT FULL WIDTH
+    planned.delete();
+    cfg.width = ANT_MAX_WIDTH;
+    cfg.height = 16;
+    cfg.period = 0;
+    cfg.derive();
+    next_set();
+
+    // The first output beat of a frame after the drain waits for 16 input lines.
+    env.progress_limit = 2 * longint'(cfg.height) * longint'(cfg.line_period());
+    half = int'(cfg.width) / 4;
+    send_counted(frame());
+    f = frame();
+    f.add(ant_fault::make(FAULT_NO_TLAST, 0, 5, half));
+    planned.push_back(2 * half);
+    add_long(f, 0, 9, 1023, planned);
+    add_long(f, 0, 12, 1024, planned);
+    send_counted(f);
+    send_counted(frame());
+    expect_sent("full width", planned);
+
+    expect_counter(ANT_EV_LINE_PAD, 0);
+    expect_counter(ANT_EV_LINE_TRUNC, long_lines);
+    if (env.model.cnt[ANT_EV_LINE_PAD] != 0 || env.model.cnt[ANT_EV_LINE_TRUNC] != long_lines)
+      ant_log::error($sformatf("the model counted %0d LINE_PAD and %0d LINE_TRUNC, expected 0 and %0d",
+                               env.model.cnt[ANT_EV_LINE_PAD], env.model.cnt[ANT_EV_LINE_TRUNC],
+                               long_lines));
+    if (env.sb.frames_checked != frames || env.sb.frames_data_checked != frames)
+      ant_log::error($sformatf("%0d frames checked (%0d with data), the test sends %0d",
+                               env.sb.frames_checked, env.sb.frames_data_checked, frames));
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_ing(string name, ant_env env);
   case (name)
@@ -226,6 +383,10 @@ function automatic ant_test make_test_ing(string name, ant_env env);
     end
     "ing_edge_losses": begin
       test_ing_edge_losses t = new(env);
+      return t;
+    end
+    "repair_long_lines": begin
+      test_repair_long_lines t = new(env);
       return t;
     end
     default: return null;
