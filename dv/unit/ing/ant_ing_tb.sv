@@ -569,6 +569,25 @@ module ant_ing_tb;
     end
   end
 
+  // LINE LENGTHS AT THE PORT
+  // Lines of 1,024 beats or more that end with tlast, counted from the stimulus alone.
+  bit port_active = 0;
+  int port_exp = 0;
+  int port_beats = 0;
+  int port_long[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) port_active <= 0;
+    else if (s_valid) begin
+      int beats;
+      beats = (!port_active || s_user[0] || int'(s_user[2:1]) != port_exp) ? 1 : port_beats + 1;
+      port_beats <= beats;
+      port_exp <= int'(s_user[2:1]);
+      port_active <= !s_last;
+      if (s_last && beats >= 1024) port_long.push_back(beats);
+    end
+  end
+
   // DRIVE
   always @(negedge clk) begin
     int t;
@@ -601,6 +620,7 @@ module ant_ing_tb;
   int order021[3] = '{0, 2, 1};
   int order120[3] = '{1, 2, 0};
   int period = 40;
+  int long_period = 2200;  // holds a line of 2,049 beats and two of 8
   int small_stagger[2] = '{STAGGER / 4, 3 * STAGGER / 8};
   int pool_full_seen;
   int blank3 = (2 * STAGGER + 8) * LTO + 200;
@@ -719,6 +739,44 @@ module ant_ing_tb;
     f_beats[1][10] = 10;
     gen_frame(3, cfg_h, 8, 3, 6, period, order012, blank3);
     drain();
+
+    // Lines of 1,024 beats and more, every one ended by tlast, with three exposures and with one.
+    // With one exposure a line that loses its tlast runs into the next, which is then missing.
+    $display("test: lines of 1,024 beats and more");
+    cfg_lto = 3 * long_period / 2;
+    for (int n = 3; n >= 1; n -= 2) begin
+      int want[$];
+      start_at_cursor();
+      mark_events();
+      port_long.delete();
+      cfg_n = n;
+      clear_plan();
+      if (n == 3) begin
+        f_beats[0][1] = 1023;
+        f_beats[1][2] = 1024;
+        f_beats[2][3] = 1025;
+        f_beats[1][8] = 2049;
+        want = '{1024, 1025, 2049};
+      end else begin
+        f_beats[0][1] = 1024;
+        f_beats[0][4] = 1023;
+        f_beats[0][7] = 2049;
+        f_beats[0][10] = 1025;
+        f_notlast[0][12] = 1;
+        f_beats[0][12] = 1020;
+        want = '{1024, 1025, 1028, 2049};
+      end
+      gen_frame(n, cfg_h, 8, 3, 6, long_period, order012, (2 * STAGGER + 4) * cfg_lto + 200);
+      drain();
+      port_long.sort();
+      if (port_long != want) fail($sformatf("lines of 1,024 beats or more sent %p, planned %p",
+                                            port_long, want));
+      if (events_since(ANT_EV_LINE_TRUNC) != (n == 3 ? 4 : 5) || events_since(ANT_EV_LINE_PAD) != 0)
+        fail($sformatf("%0d exposures: %0d LINE_TRUNC and %0d LINE_PAD for the long lines", n,
+                       events_since(ANT_EV_LINE_TRUNC), events_since(ANT_EV_LINE_PAD)));
+    end
+    cfg_n = 3;
+    cfg_lto = LTO;
 
     // Lost frame starts, disabled exposure, index 3, extra line, line outside a frame
     $display("test: port drops");
