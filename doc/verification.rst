@@ -188,6 +188,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - repair_short_long
      - Short, long and no-``tlast`` lines, a one-beat last line
      -
+   * - repair_long_lines
+     - Lines of 1,023, 1,024, 1,025 and 2,049 beats ended by ``tlast``, on each exposure of two frames with three exposures and in one frame with one exposure, at a line period of 2,241 cycles. Then three frames of 3840 x 16 with one exposure, the middle one with lines of 1,023 and 1,024 beats and a line of 960 beats without ``tlast`` that runs into the next as one line of 1,920 beats
+     - The lines longer than W/4 seen on ``s_axis`` are exactly those planned, and LINE_PAD stays 0 and LINE_TRUNC counts every long line, in the block and in the model
    * - repair_flag
      - Flagged lines on first, last and middle beats
      -
@@ -551,6 +554,7 @@ The same target then runs the unit testbench of ``ant_ing`` built with ``ANT_RED
 - The frame whose exposures start past both windows has exposure 1's frame start rejected. Exposure 2's comes after the frame has closed.
 - The pool-full frame drops lines for lack of a slot.
 - No frame times out while the output is held off for ten frame timeouts after its last line has arrived, in a clean frame and in one whose exposure 2 lost line H-1, which the backstop declares missing.
+- Lines of 1,023 to 2,049 beats ended by ``tlast`` pulse LINE_TRUNC and never LINE_PAD, with three exposures and with one. With one exposure a line of 1,020 beats without ``tlast`` runs into the next as one line of 1,028 beats.
 - Every frame's line 0 leaves the unit within 25 cycles of the cycle the model resolved it. The runs took 7 to 11 cycles at both sizes. An exposure given up late keeps the data right and need not fill a 30-slot pool, so only this timing shows it.
 
 A copy of ``ant_ing_port`` that sets exposure 2's window 16 lines past exposure 1's frame start instead of the maximum stagger passes the full-size testbench, as it should. With ``ANT_REDUCED`` it fails on all four seeds, first in ``a_missing_exp2`` and, with the assertions not stopping the run, in 7 frames whose line 0 left up to 1,008 cycles late and in 22 pool drops at a small stagger.
