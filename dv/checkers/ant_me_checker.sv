@@ -11,6 +11,9 @@ module ant_me_checker #(
     ref_dec_valid,
     ref_dec_use_ref,
     me_dec_ready,
+    ref_fill_valid,
+    ref_fill_line,
+    ref_fill_word,
     me_rf_req_valid,
     me_out_valid,
     me_out_row0,
@@ -42,6 +45,11 @@ module ant_me_checker #(
     search_in_height,
     search_ref_rows,
     search_fill_stopped,
+    search_start,
+    search_run,
+    search_zero_row,
+    search_ty,
+    search_height,
     dec_held,
     dec_searched,
     dec_use_ref,
@@ -73,6 +81,9 @@ module ant_me_checker #(
   input logic ref_dec_valid;
   input logic ref_dec_use_ref;
   input logic me_dec_ready;
+  input logic ref_fill_valid;
+  input logic [ANT_Y_W-1:0] ref_fill_line;
+  input logic [ANT_BAND_ADDR_W-1:0] ref_fill_word;
   input logic me_rf_req_valid;
   input logic me_out_valid;
   input logic [ANT_MDATA_W-1:0] me_out_row0;
@@ -104,6 +115,11 @@ module ant_me_checker #(
   input logic [ANT_Y_W-1:0] search_in_height;
   input logic [ANT_ME_BCOL_W:0] search_ref_rows;
   input logic search_fill_stopped;
+  input logic search_start;
+  input logic search_run;
+  input logic search_zero_row;
+  input logic [ANT_ME_TILE_W-1:0] search_ty;
+  input logic [ANT_Y_W-1:0] search_height;
   input logic dec_held;
   input logic dec_searched;
   input logic dec_use_ref;
@@ -449,6 +465,154 @@ module ant_me_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) dec_lead_q <= 2'd2)
   else $error("ant_me: more than one decision per frame");
 
+  // OWN FRAME'S FILL
+  // Beats on the fill port since the last decision handshake. Decisions pair with frames in
+  // order, so the fill's W and H are those of the oldest frame to enter without a decision at
+  // the handshake, or of the next frame to enter when its own has not entered yet.
+  logic signed [                2:0] in_ahead_q;
+  logic        [        ANT_X_W-5:0] in_tiles_q;
+  logic        [        ANT_Y_W-1:0] in_lines_q;
+  logic        [        ANT_X_W-5:0] fill_tiles_q;
+  logic        [        ANT_Y_W-1:0] fill_height_q;
+  logic                              fill_tiles_known_q;
+  logic                              fill_use_q;
+  logic                              fill_any_q;
+  logic        [        ANT_Y_W-1:0] fill_line_q;
+  logic        [ANT_BAND_ADDR_W-1:0] fill_word_q;
+  logic                              fill_stopped_q;
+  logic                              fill_stop_beat;
+  logic                              fill_data_beat;
+  logic                              fill_line_end;
+  logic        [        ANT_X_W-1:0] in_width;
+  logic        [        ANT_Y_W-1:0] in_height;
+  logic        [          ANT_Y_W:0] fill_lines;
+  logic                              same_line_ok;
+  logic                              next_line_ok;
+  logic                              stop_line_ok;
+  logic        [          ANT_Y_W:0] lines_needed;
+
+  assign fill_stop_beat = ref_fill_valid && (ref_fill_word == ANT_ME_FILL_STOP);
+  assign fill_data_beat = ref_fill_valid && (ref_fill_word != ANT_ME_FILL_STOP);
+  assign in_width = mrg_pix_sb[ANT_SB_PAR] ? csr_cfg_bank1[ANT_CFG_WIDTH_LSB+:ANT_X_W]
+      : csr_cfg_bank0[ANT_CFG_WIDTH_LSB+:ANT_X_W];
+  assign in_height = mrg_pix_sb[ANT_SB_PAR] ? csr_cfg_bank1[ANT_CFG_HEIGHT_LSB+:ANT_Y_W]
+      : csr_cfg_bank0[ANT_CFG_HEIGHT_LSB+:ANT_Y_W];
+  assign fill_line_end = (fill_word_q == ANT_BAND_ADDR_W'(fill_tiles_q - 1'b1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ahead_q         <= '0;
+      in_tiles_q         <= '0;
+      in_lines_q         <= '0;
+      fill_tiles_q       <= '0;
+      fill_height_q      <= '0;
+      fill_tiles_known_q <= 1'b0;
+      fill_use_q         <= 1'b0;
+      fill_any_q         <= 1'b0;
+      fill_line_q        <= '0;
+      fill_word_q        <= '0;
+      fill_stopped_q     <= 1'b0;
+    end else begin
+      in_ahead_q <= in_ahead_q + 3'(in_sof_fire) - 3'(dec_fire);
+      if (in_sof_fire) begin
+        in_tiles_q <= in_width[ANT_X_W-1:4];
+        in_lines_q <= in_height;
+      end
+      if (dec_fire) begin
+        fill_tiles_q       <= (in_ahead_q > 0) ? in_tiles_q : in_width[ANT_X_W-1:4];
+        fill_height_q      <= (in_ahead_q > 0) ? in_lines_q : in_height;
+        fill_tiles_known_q <= (in_ahead_q > 0) || in_sof_fire;
+        fill_use_q         <= ref_dec_use_ref;
+        fill_any_q         <= 1'b0;
+        fill_stopped_q     <= 1'b0;
+      end else begin
+        if (in_sof_fire && !fill_tiles_known_q) begin
+          fill_tiles_q       <= in_width[ANT_X_W-1:4];
+          fill_height_q      <= in_height;
+          fill_tiles_known_q <= 1'b1;
+        end
+        if (fill_stop_beat) begin
+          fill_stopped_q <= 1'b1;
+        end
+        if (fill_data_beat) begin
+          fill_any_q  <= 1'b1;
+          fill_line_q <= ref_fill_line;
+          fill_word_q <= ref_fill_word;
+        end
+      end
+    end
+  end
+
+  // Lines filled, the last one counted once its last word is in
+  assign fill_lines = !fill_any_q ? '0
+      : {1'b0, fill_line_q} + ((fill_tiles_known_q && fill_line_end) ? 1'b1 : 1'b0);
+
+  // The next beat continues the line, or starts the next one after the line's last word. While
+  // the fill's W is not known yet either is taken.
+  assign same_line_ok = fill_any_q && (ref_fill_line == fill_line_q)
+      && (ref_fill_word == fill_word_q + 1'b1) && !(fill_tiles_known_q && fill_line_end);
+  assign next_line_ok = !fill_any_q ? (ref_fill_line == '0) && (ref_fill_word == '0)
+      : (ref_fill_line == fill_line_q + 1'b1) && (ref_fill_word == '0)
+        && (!fill_tiles_known_q || (fill_line_end && (ref_fill_line < fill_height_q)));
+  assign stop_line_ok = ({1'b0, ref_fill_line} == fill_lines)
+      || (fill_any_q && !fill_tiles_known_q && (ref_fill_line == fill_line_q + 1'b1));
+
+  // Lines 0 to min(16ty+31, H-1) of the row being started
+  logic [ANT_Y_W:0] row_lines;
+
+  assign row_lines = (ANT_Y_W + 1)'(search_ty) * 16 + 32;
+  assign lines_needed = (row_lines < {1'b0, search_height}) ? row_lines : {1'b0, search_height};
+
+  a_search_own_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_start && search_run && !search_zero_row |-> fill_tiles_known_q
+        && (fill_lines >= lines_needed))
+  else $error("ant_me: tile row searched before its frame's fill delivered its reference lines");
+
+  a_zero_own_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_start && search_run && search_zero_row |-> fill_stopped_q)
+  else $error("ant_me: tile row given zero vectors without a stop beat of its frame's fill");
+
+  a_zero_line_missing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_start && search_run && search_zero_row |-> (fill_lines < lines_needed))
+  else $error("ant_me: tile row given zero vectors although its reference lines were delivered");
+
+  // The count of reference rows is cleared by the decision handshake, which is right only when
+  // each fill runs in order from line 0 after its frame's decision and ends, binned, before the
+  // next one: no decision is offered while one is held, a fill has delivered its last line or
+  // its stop beat at the next handshake, the binning pipeline (five cycles from the port) is
+  // empty then, and the beats after it start again at line 0.
+  a_dec_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_dec_valid |-> me_dec_ready)
+  else $error("ant_me: decision offered while the one before is held");
+
+  a_fill_done_at_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && fill_use_q |-> fill_stopped_q
+        || (fill_tiles_known_q && (fill_lines == {1'b0, fill_height_q})))
+  else $error("ant_me: decision taken before the fill of the frame before ended");
+
+  a_fill_use :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_fill_valid |-> fill_use_q)
+  else $error("ant_me: fill beat in a frame without its reference");
+
+  a_fill_before_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_fill_valid |-> !dec_fire ##1 !dec_fire [* 4])
+  else $error("ant_me: decision taken while a fill beat is binned");
+
+  a_fill_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_data_beat |-> !fill_stopped_q && (same_line_ok || next_line_ok))
+  else $error("ant_me: fill beat out of order or after the frame's stop beat");
+
+  a_fill_stop_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_stop_beat |-> !fill_stopped_q && stop_line_ok)
+  else $error("ant_me: stop beat not at the first line not filled");
+
   // DELAY LINE OWNERSHIP
   a_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -528,6 +692,9 @@ bind ant_me ant_me_checker u_me_checker (
     .ref_dec_valid      (ref_dec_valid),
     .ref_dec_use_ref    (ref_dec_use_ref),
     .me_dec_ready       (me_dec_ready),
+    .ref_fill_valid     (ref_fill_valid),
+    .ref_fill_line      (ref_fill_line),
+    .ref_fill_word      (ref_fill_word),
     .me_rf_req_valid    (me_rf_req_valid),
     .me_out_valid       (me_out_valid),
     .me_out_row0        (me_out_row0),
@@ -559,6 +726,11 @@ bind ant_me ant_me_checker u_me_checker (
     .search_in_height   (u_search.in_height_q),
     .search_ref_rows    (u_search.ref_rows_q),
     .search_fill_stopped(u_search.fill_stopped_q),
+    .search_start       (u_search.search_start),
+    .search_run         (u_search.run),
+    .search_zero_row    (u_search.zero_row),
+    .search_ty          (u_search.pend_ty_q),
+    .search_height      (u_search.pend_height_q),
     .dec_held           (dec_held_q),
     .dec_searched       (dec_searched_q),
     .dec_use_ref        (dec_use_ref_q),
