@@ -538,7 +538,7 @@ The checks of the new tests failed where they should. Before the edge rule reach
 Narrow frames
 ~~~~~~~~~~~~~
 
-``narrow_motion_16`` to ``narrow_motion_128`` send six frames of texture moving by a random even step of up to 16 pixels per frame through the whole block at W = 16, 32, 48, 64 and 128, with H = 64 on odd seeds and 48 on even seeds, whose last tile row has the parity of the next frame's first. At W = 16 and 32 the vector table's pending word is read through its bypass, which no test at W = 64 or more reaches. The unit testbench of ``ant_me`` also builds at other sizes with ``TB_ME_WIDTH`` and ``TB_ME_HEIGHT`` (not in ``make unit``). ``a_vec_pend_kept`` fails on a copy whose pending word misses its write turn, and a copy without the bypass fails ``a_vector_even`` and the scoreboard at W = 16 and 32. ``a_vec_read_idle`` states that no vector is read while a tile row is searched, which the 16-line delay line gives.
+``narrow_motion_16`` to ``narrow_motion_128`` send six frames of texture moving by a random even step of up to 16 pixels per frame through the whole block at W = 16, 32, 48, 64 and 128, with H = 64 on odd seeds and 48 on even seeds, whose last tile row has the parity of the next frame's first. At W = 16 and 32 the vector table's pending word is read through its bypass, which no test at W = 64 or more reaches. The unit testbench of ``ant_me`` also builds at other sizes with ``TB_ME_WIDTH`` and ``TB_ME_HEIGHT``, and ``make unit`` runs it at 128 x 64 and at 128 x 16. At 16 lines a frame's only tile row is done before a late fill of the frame can end, so there a frame with ME_EN = 0 whose fill and stop beat come late, followed by a frame whose fill is held back, checks that the search waits for its own frame's reference lines. ``a_vec_pend_kept`` fails on a copy whose pending word misses its write turn, and a copy without the bypass fails ``a_vector_even`` and the scoreboard at W = 16 and 32. ``a_vec_read_idle`` states that no vector is read while a tile row is searched, which the 16-line delay line gives.
 
 Reduced-size build
 ~~~~~~~~~~~~~~~~~~

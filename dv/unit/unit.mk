@@ -10,6 +10,7 @@ UNIT_ING_BIN := $(UNIT_DIR)/ing/Vant_ing_tb
 UNIT_ING_REDUCED_BIN := $(UNIT_DIR)/ing_reduced/Vant_ing_tb
 UNIT_REF_BIN := $(UNIT_DIR)/ref/Vtb_ref
 UNIT_ME_BIN := $(UNIT_DIR)/me/Vtb_me
+UNIT_ME_SHORT_BIN := $(UNIT_DIR)/me_short/Vtb_me
 
 $(UNIT_ING_BIN): $(wildcard rtl/ing/*.v rtl/include/*.vh dv/unit/ing/* dv/checkers/ant_ing_checker.sv)
 	@mkdir -p $(UNIT_DIR)/ing
@@ -35,11 +36,21 @@ $(UNIT_ME_BIN): $(wildcard rtl/me/*.v rtl/include/*.vh dv/unit/me/* dv/checkers/
 		-f dv/unit/me/tb.f -Mdir $(UNIT_DIR)/me -o Vtb_me > $(UNIT_DIR)/me/build.log 2>&1 \
 		|| (tail -30 $(UNIT_DIR)/me/build.log; exit 1)
 
-.PHONY: unit unit-ing unit-ing-reduced unit-ref unit-me
-unit: unit-ing unit-ref unit-me
+# Frames of one tile row, whose fill can still run after the row's search
+$(UNIT_ME_SHORT_BIN): $(wildcard rtl/me/*.v rtl/include/*.vh dv/unit/me/* dv/checkers/ant_me_checker.sv)
+	@mkdir -p $(UNIT_DIR)/me_short
+	verilator $(UNIT_FLAGS) --timescale 1ns/1ps --unroll-count 2 -fno-inline +define+TB_ME_HEIGHT=16 \
+		--top-module tb_me -f dv/unit/me/tb.f -Mdir $(UNIT_DIR)/me_short -o Vtb_me \
+		> $(UNIT_DIR)/me_short/build.log 2>&1 || (tail -30 $(UNIT_DIR)/me_short/build.log; exit 1)
+
+.PHONY: unit unit-ing unit-ing-reduced unit-ref unit-me unit-me-short
+unit: unit-ing unit-ref unit-me unit-me-short
 
 unit-me: $(UNIT_ME_BIN)
 	bash dv/unit/run_unit.sh me $(UNIT_ME_BIN) $(UNIT_DIR)/me "$(UNIT_SEEDS_ME)"
+
+unit-me-short: $(UNIT_ME_SHORT_BIN)
+	bash dv/unit/run_unit.sh me_short $(UNIT_ME_SHORT_BIN) $(UNIT_DIR)/me_short "$(UNIT_SEEDS_ME)"
 
 unit-ing: $(UNIT_ING_BIN)
 	bash dv/unit/run_unit.sh ing $(UNIT_ING_BIN) $(UNIT_DIR)/ing "$(UNIT_SEEDS_ING)"

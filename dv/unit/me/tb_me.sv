@@ -22,8 +22,9 @@ module tb_me;
   localparam int Hb = H / 4;
   localparam int TW = W / 16;
   localparam int TH = H / 16;
-  localparam int NF = 21;
+  localparam int NF = 25;
   localparam int RfLatency = 6;
+  localparam int HoldCycles = 2000;
   localparam int MaxCycles = 20 * NF * H * W / 4;
 
   // CLOCK AND RESET
@@ -60,7 +61,7 @@ module tb_me;
   wire [ANT_MDATA_W-1:0] out_row2;
   wire [ANT_SB_W-1:0] out_sb;
   wire [ANT_MEV_W-1:0] out_mev;
-  logic tnr_ready = 1'b0;
+  wire tnr_ready;
 
   ant_me dut (
       .clk             (clk),
@@ -120,6 +121,7 @@ module tb_me;
   int zero_refine[NF];
   int zero_shift[NF];
   int margin_moves[NF];
+  int fill_late[NF];
 
   function automatic int idx(int f, int y, int x);
     return (f * H + y) * W + x;
@@ -375,6 +377,7 @@ module tb_me;
       zero_coarse[f] = 64;
       zero_refine[f] = 1024;
       zero_shift[f]  = 1;
+      fill_late[f]   = 0;
     end
 
     scene_shift(0, "shift (16,16)", 16, 16, 0, 0);
@@ -488,6 +491,22 @@ module tb_me;
     zero_coarse[20] = 0;
     zero_refine[20] = 0;
     zero_shift[20]  = 1 + $urandom_range(1);
+
+    // Late fills of frames with ME_EN = 0, each followed by a frame whose own fill is held back.
+    // At H = 16 each late fill starts after its frame's only tile row is done.
+    scene_shift(21, "late fill, ME_EN = 0", 10, 4, 40, 0);
+    me_en[21]   = 0;
+    true_dx[21] = 0;
+    true_dy[21] = 0;
+    scene_shift(22, "held fill after a late fill", -8, 6, 41, 0);
+    scene_shift(23, "late stop, ME_EN = 0", 4, -10, 42, 0);
+    me_en[23] = 0;
+    true_dx[23] = 0;
+    true_dy[23] = 0;
+    stop_line[23] = 5;
+    stop_word[23] = 0;
+    scene_shift(24, "held fill after a late stop", 6, 8, 43, 0);
+    for (int f = 21; f <= 24; f++) fill_late[f] = 1;
   endfunction
 
   // CONFIGURATION
@@ -547,6 +566,38 @@ module tb_me;
     end
   end
 
+  // Frames whose last beat has been taken
+  int in_taken = 0;
+  longint in_done_cycle[NF];
+
+  always @(posedge clk) begin
+    if (rst_n && mrg_valid && me_pix_ready && mrg_sb[ANT_SB_EOF]) begin
+      in_done_cycle[in_taken] = cycle;
+      in_taken++;
+    end
+  end
+
+  // FILL AT THE PORT
+  // Lines delivered and stop beats of each frame's fill, as the fill port shows them.
+  int fill_beat_frame = 0;
+  int port_lines[NF];
+  bit port_stopped[NF];
+  longint port_first_cycle[NF];
+
+  always @(posedge clk) begin
+    if (rst_n && fill_valid) begin
+      if (port_first_cycle[fill_beat_frame] == 0) port_first_cycle[fill_beat_frame] <= cycle;
+      if (fill_word == ANT_ME_FILL_STOP) port_stopped[fill_beat_frame] <= 1'b1;
+      else if (int'(fill_word) == W / 16 - 1) port_lines[fill_beat_frame] <= int'(fill_line) + 1;
+    end
+  end
+
+  // Reference lines up to min(16ty+31, H-1) of tile row ty, or the fill's stop beat
+  function automatic bit ref_delivered(int f, int y);
+    int last = (16 * (y / 16) + 31 < H - 1) ? 16 * (y / 16) + 31 : H - 1;
+    return (port_lines[f] > last) || port_stopped[f];
+  endfunction
+
   // DELAYED STREAM OUT
   int out_frame = 0;
   int out_line = 0;
@@ -558,17 +609,39 @@ module tb_me;
 
   int stall_left = 0;
   int long_stalls = 0;
+  logic tnr_take = 1'b0;
+  logic mc_ready = 1'b0;
+  int early_line = -1;
+
+  // Every beat of a frame with its reference waits in the denoiser for its MC read, which the
+  // reference unit serves once the tile row's reference lines have been filled.
+  assign tnr_ready = tnr_take && mc_ready;
 
   always @(posedge clk) begin
     if (stall_left > 0) begin
       stall_left--;
-      tnr_ready <= 1'b0;
+      tnr_take <= 1'b0;
     end else begin
-      tnr_ready <= ($urandom_range(4) != 0);
+      tnr_take <= ($urandom_range(4) != 0);
     end
   end
 
   always @(posedge clk) begin
+    // A line is offered only once its tile row has vectors, which a searched row has only after
+    // its own frame's fill has delivered the reference lines it needs.
+    if (rst_n && out_valid && out_frame < NF && out_beat == 0) begin
+      automatic int f = out_frame;
+      automatic bit early = use_ref[f] && me_en[f] && !ref_delivered(f, out_line);
+      if (early && early_line != f * H + out_line) begin
+        early_line = f * H + out_line;
+        fail($sformatf(
+             "f%0d line %0d offered with %0d reference lines of its fill delivered",
+             f,
+             out_line,
+             port_lines[f]
+             ));
+      end
+    end
     if (rst_n && out_valid && tnr_ready) begin
       automatic int f = out_frame;
       automatic int ty = out_line / 16;
@@ -629,6 +702,7 @@ module tb_me;
         end
       end
     end
+    mc_ready <= (out_frame >= NF) || !use_ref[out_frame] || ref_delivered(out_frame, out_line);
   end
 
   // REFERENCE DECISIONS
@@ -636,12 +710,14 @@ module tb_me;
   // of frame n-1 gates it in ant_ref.
   int dec_frame = 0;
   int fill_go[NF];
+  longint go_cycle[NF];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dec_valid && dec_ready) begin
         dec_valid <= 1'b0;
-        fill_go[dec_frame] = 1;
+        fill_go[dec_frame]  = 1;
+        go_cycle[dec_frame] = cycle;
         dec_frame++;
       end else if (!dec_valid && dec_frame < NF && (dec_frame == 0 || frame_done[dec_frame-1])) begin
         dec_valid   <= 1'b1;
@@ -652,7 +728,10 @@ module tb_me;
 
   // FILL STREAM
   // Line L is sent once L < 50 or line L-33 has left, as the band's 50 slots allow.
+  // A late fill starts once its frame's last beat has been taken, or HoldCycles after the
+  // decision when the delay line cannot take the whole frame.
   int fill_frame = 0;
+  bit fill_after_input[NF];
   int fill_line_no = 0;
   int fill_word_no = 0;
   bit fill_active = 0;
@@ -666,10 +745,14 @@ module tb_me;
       if (!fill_active) begin
         if (fill_go[fill_frame]) begin
           if (use_ref[fill_frame]) begin
-            fill_active    = 1;
-            fill_bin_frame = fill_frame;
-            fill_line_no   = 0;
-            fill_word_no = 0;
+            if (!fill_late[fill_frame] || (cycle >= go_cycle[fill_frame] + 200
+                && (in_taken > fill_frame || cycle >= go_cycle[fill_frame] + HoldCycles))) begin
+              fill_after_input[fill_frame] = (in_taken > fill_frame);
+              fill_active    = 1;
+              fill_bin_frame = fill_frame;
+              fill_line_no   = 0;
+              fill_word_no   = 0;
+            end
           end else begin
             fill_frame++;
           end
@@ -679,7 +762,8 @@ module tb_me;
               2
           ) != 0) begin
         fill_valid <= 1'b1;
-        fill_line  <= ANT_Y_W'(fill_line_no);
+        fill_beat_frame <= fill_frame;
+        fill_line <= ANT_Y_W'(fill_line_no);
         if (fill_line_no == stop_line[fill_frame] && fill_word_no == stop_word[fill_frame]) begin
           fill_word <= ANT_ME_FILL_STOP;
           fill_stops++;
@@ -884,13 +968,32 @@ module tb_me;
         refine_reqs[f],
         margin_moves[f]
     );
+    for (int f = 0; f < NF; f++)
+    if (fill_late[f])
+      $display(
+          "frame %0d first fill beat at cycle %0d, last input beat at %0d",
+          f,
+          port_first_cycle[f],
+          in_done_cycle[f]
+      );
     $display("checked %0d beats, %0d internal stage values, %0d long output stalls", beats_checked,
              stage_checks, long_stalls);
     if (out_frame < NF) fail($sformatf("timeout, %0d frames out", out_frame));
     if (beats_checked != NF * H * Wb) fail("beat count");
     if (exp_rf.size() != 0) fail($sformatf("%0d refine requests never issued", exp_rf.size()));
     if (stage_checks == 0) fail("no internal stage checked");
-    if (fill_stops != 2) fail($sformatf("%0d fill stops sent, expected 2", fill_stops));
+    begin
+      automatic int stops = 0;
+      for (int f = 0; f < NF; f++) if (use_ref[f] && stop_line[f] < H) stops++;
+      if (fill_stops != stops)
+        fail($sformatf("%0d fill stops sent, expected %0d", fill_stops, stops));
+    end
+    // With one tile row a late fill must start after the whole frame is in, which is after the
+    // row's search is done.
+    if (TH == 1)
+      for (int f = 0; f < NF; f++)
+      if (fill_late[f] && !(fill_after_input[f] && port_first_cycle[f] > in_done_cycle[f]))
+        fail($sformatf("f%0d fill not later than its input", f));
     if (margin_moves[19] == 0) fail("the fixed margin decided no search");
     if (margin_moves[20] == 0) fail("the relative margin decided no search");
     if (errors == 0) $display("TEST PASSED");
