@@ -84,6 +84,7 @@ Timing
 
 - A line y leaves ``ant_me`` once line min(y+2, H-1) has been fully received and tile row y >> 4 has its vectors.
 - A tile row's search starts once its last line (16ty+15) has been received, the frame's decision has been taken, and the reference lines up to min(16ty+31, H-1) have arrived on the fill stream (only with ``use_ref`` = 1 and ME_EN = 1).
+- The lines and the stop beat that count are those of the frame's own fill, received from the cycle in which its decision is taken, so a fill or stop beat of the frame before never counts.
 - The coarse search and the refine each take one tile per 16 cycles, so a row of W/16 tiles is done about W + 70 cycles after it starts.
 - MC reads of ``ant_tnr`` have priority on the band, so a refine request may slip. The row then takes longer, but its vectors do not change.
 - Each frame waits, before its first tile row is searched, for ``ant_ref``'s decision for that frame.
