@@ -23,6 +23,7 @@ localparam integer ANT_ME_BROWS = 16;  // reference binned rows, one bank each
 localparam integer ANT_ME_BROW_W = 4;
 localparam integer ANT_ME_BCOL_W = 10;  // binned column or row index, up to 960
 localparam integer ANT_ME_TILE_W = 8;  // tile column, up to 239
+localparam integer ANT_ME_BIN_STAGES = 4;  // binning, input beat to binned row
 
 // SEARCH
 localparam integer ANT_ME_WIN = 12;  // binned window rows and columns of one tile

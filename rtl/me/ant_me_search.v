@@ -286,9 +286,20 @@ module ant_me_search (
   // Cleared when the reference unit's next decision is taken. That decision follows the last
   // fill beat of the frame before, so every beat counted after it is the new frame's, and it
   // comes before the new frame's fill starts and before its first tile row can be searched.
+  // The stop beat goes through as many stages as the binning, so the rows binned before it
+  // are counted when the stop is seen.
   reg [ANT_ME_BCOL_W:0] ref_rows_q;
+  reg [ANT_ME_BIN_STAGES-1:0] fill_stop_q;
   reg fill_stopped_q;
   wire row_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_stop_q <= {ANT_ME_BIN_STAGES{1'b0}};
+    end else begin
+      fill_stop_q <= {fill_stop_q[ANT_ME_BIN_STAGES-2:0], fill_stop};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +312,7 @@ module ant_me_search (
       if (ref_out_valid && ref_out_last) begin
         ref_rows_q <= {1'b0, ref_out_row} + 1'b1;
       end
-      if (fill_stop) begin
+      if (fill_stop_q[ANT_ME_BIN_STAGES-1]) begin
         fill_stopped_q <= 1'b1;
       end
     end
