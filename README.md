@@ -216,8 +216,8 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | Block | Covers | Cells after synthesis | WC setup | WC hold | BC setup | BC hold | DRC, unrouted | Area, utilization | Run time |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
 | `ant_csr` | the whole unit | 11,282 | +429.9 ps | +39.8 ps | +876.9 ps | +37.4 ps | 0, 0 | 1,726 um^2, 46% | 100 min |
-| `ant_ing_port` | the sensor port of `ant_ing` | 5,315 | +57.0 ps | +18.2 ps | +777.8 ps | +33.4 ps | 0, 0 | 789 um^2, 44% | 33 min |
-| `ant_tnr_lane` | one of the four lanes of `ant_tnr` | 35,362 | +55.7 ps | +53.2 ps | +938.5 ps | +23.7 ps | 0, 0 | 5,329 um^2, 42% | 160 min |
+| `ant_ing_port` | the sensor port of `ant_ing` | 5,377 | +44.5 ps | +18.7 ps | +764.9 ps | +31.8 ps | 0, 0 | 791 um^2, 44% | 27 min |
+| `ant_tnr_lane` | one of the four lanes of `ant_tnr` | 35,706 | +135.6 ps | +54.8 ps | +972.6 ps | +25.1 ps | 0, 0 | 5,357 um^2, 42% | 40 min (1) |
 | `ant_mrg_expo` | one of the twelve exposure paths of `ant_mrg`, with its reciprocal | 18,397 | +220.1 ps | +61.5 ps | +872.3 ps | +50.0 ps | 0, 0 | 2,329 um^2, 41% | 51 min |
 | `ant_ref_mc` | the motion-compensated read port of `ant_ref` | 6,553 | +85.3 ps | +32.0 ps | +748.5 ps | +30.7 ps | 0, 0 | 759 um^2, 42% | 48 min |
 | `ant_dpc_map` | the static defect map of `ant_dpc` with its 64 macros | 4,764 | +349.9 ps | +59.1 ps | +1,104.6 ps | +8.3 ps | 0, 0 | 5,796 um^2, 41% | 75 min |
@@ -233,9 +233,9 @@ Setup and hold below are the worst slacks over every path group, recovery and re
 | `ant_reset_sync` | the reset synchronizer of `ant_top`, at 5% utilization for a core that holds its two flops (`syn/blocks/reset_sync.mk`) | 5 | +1,210.8 ps | +73.2 ps | +1,307.5 ps | +33.9 ps | 0, 0 | 2 um^2, 13% | 3 min |
 | `ant_me_pick9` | the best-of-nine pick of `ant_me`, at the coarse search's SAD width of 20 bits (the refine's copy has 23) | 2,088 | +807.8 ps | +30.0 ps | +1,138.9 ps | +33.7 ps | 0, 0 | 361 um^2, 45% | 13 min |
 
-(1) The sum of the flow's steps. The runs of `ant_mrg_setup`, `ant_dpc_lane` and `ant_me_refine_group` were stopped during detailed routing by the kernel when the host ran out of memory (`ant_me_refine_group` twice), and the flow was then started again on the same copy of the tree, so that it took up from its global routing result. Detailed routing then took 131, 98 and 41 minutes on a host shared with other layouts and builds. The first run of `ant_mrg_setup`, at the default utilization of 40%, stopped in I/O placement because its 3,602 pins need a die perimeter of 345.8 um and 40% gives 344.4 um.
+(1) The sum of the flow's steps. The runs of `ant_mrg_setup`, `ant_dpc_lane`, `ant_me_refine_group` and `ant_tnr_lane` were stopped during detailed routing by the kernel when the host ran out of memory (`ant_me_refine_group` twice), and the flow was then started again on the same copy of the tree, so that it took up from its global routing result. Detailed routing then took 131, 98, 41 and 21 minutes on a host shared with other layouts and builds. The detailed routing of `ant_tnr_lane` peaks at 11.8 GB. The first run of `ant_mrg_setup`, at the default utilization of 40%, stopped in I/O placement because its 3,602 pins need a die perimeter of 345.8 um and 40% gives 344.4 um.
 
-The `ant_csr` layout is of the tree before the reset value of DPC_CTRL changed from 256 to 640, which is the only difference in that unit's RTL. Every other row is of RTL identical to the final tree's.
+The `ant_csr` layout is of the tree before the reset value of DPC_CTRL changed from 256 to 640, which is the only difference in that unit's RTL. The `ant_tnr_lane` layout is of commit 1c74d75, whose lane differs from the final tree's only in the line breaks of one statement, and the `ant_ing_port` layout is of commit 1c04ad6. Every other row is of RTL identical to the final tree's.
 
 Runs that did not give a layout:
 
