@@ -117,13 +117,13 @@ Each unit is also synthesized on its own, with the port delays of the SDC standi
 
 | Unit | Cells | Macros | Worst setup slack | Tree |
 | --- | ---: | ---: | ---: | --- |
-| `ant_ing` | 76,511 | 360, least-waste mapping | +377.4 ps | RTL of the final tree |
-| `ant_ing` with `ANT_REDUCED` | 42,914 | 180, least-waste mapping | +430.1 ps | RTL of the final tree, 30-slot pool (see Layout), `VERILOG_DEFINES="-D ANT_SYNTH_MACROS -D ANT_REDUCED"` |
+| `ant_ing` | 76,476 | 360, least-waste mapping | +251.9 ps | RTL of the final tree |
+| `ant_ing` with `ANT_REDUCED` | 42,506 | 180, least-waste mapping | +377.0 ps | RTL of the final tree, 30-slot pool (see Layout), `VERILOG_DEFINES="-D ANT_SYNTH_MACROS -D ANT_REDUCED"` |
 | `ant_dpc` | 121,062 | 172, least-waste mapping | +358.2 ps | RTL of the final tree |
 | `ant_mrg` | 332,333 | none | +401.6 ps | RTL of the final tree, area mapping |
-| `ant_me` | 176,332 | 216, least-waste mapping | +280.5 ps | RTL of the final tree (vector table in a RAM, search datapaths in group modules) |
-| `ant_tnr` | 191,659 | 20, least-waste mapping | +160.9 ps | RTL of the final tree |
-| `ant_tnr_lane` | 35,362 | none | +241.4 ps | RTL of the final tree |
+| `ant_me` | 177,222 | 216, least-waste mapping | +175.0 ps | RTL of the final tree (vector table in a RAM, search datapaths in group modules) |
+| `ant_tnr` | 193,379 | 20, least-waste mapping | +176.4 ps | RTL of commit 063a493, whose denoiser differs from the final tree's only in the line breaks of one statement |
+| `ant_tnr_lane` | 35,706 | none | +319.2 ps | RTL of commit 063a493, as for `ant_tnr` |
 | `ant_ref` | 211,748 | 616, least-waste mapping | +83.4 ps | RTL of the final tree |
 | `ant_csr` | 11,282 | none | +805.8 ps | RTL of the final tree |
 
@@ -190,7 +190,7 @@ The table gives, for every RTL module, a clean layout that contains it, with eve
 | `ant_tnr_tables` | none (`tnr_tables` in the list, not run) |
 | `ant_tnr_mc` | none (`tnr_mc` in the list, not run) |
 | `ant_tnr_out` | none (`tnr_out` in the list, not run) |
-| `ant_tnr` | none, 191,659 cells, past one run, and no parent run is set up for it |
+| `ant_tnr` | none, 193,379 cells, past one run, and no parent run is set up for it |
 | `ant_ref_mc`, `ant_ref_decompand`, `ant_ref_mirror` | `ant_ref_mc` |
 | `ant_ref_wr`, `ant_ref_compand`, `ant_ref_queue` | `ant_ref_wr` |
 | `ant_ref_band_group` | none, the block run with its port latency has not run (`block-ref_band_group`) |
@@ -359,7 +359,7 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
 - The tone mapper's testbench compares STATUS, IRQ_STATUS, the counters and `irq` only when no traffic runs, so the order of a W1C write or CLEAR_COUNTERS against an event in the same cycle is not checked. A curve table write to the bank a frame is using is not tested, and which input line each output line leaves beside is not checked, only the order and content of the output.
 - The grid of a frame is complete before the next frame's first pair beat only if the splat reports its last vertex row within 16 cycles of the frame's last pair beat (about 6 today). A checker assertion holds this in every test, but it is not proven.
-- `ant_me` clears its count of reference rows received and its fill-stopped flag when a frame's last tile row is done. In a frame with ME_EN = 0 and a reference, that row is done at once, so fill beats or a stop beat of that frame that arrive later are counted for the next frame, whose first tile rows may then start early or run as zero rows. The vectors would then depend on DRAM timing. It needs a fill that ends about 30 lines behind its usual lead. Found by reasoning on the RTL, not reproduced by a test. Clearing both when `ant_ref` offers the next decision would close it.
+- The unit testbench of `ant_ing` stops its own count of a line's beats at 1,023, as the RTL does. Its verdicts hold because W/4 is at most 960, but it would not see a fault at that limit. The top-level test `repair_long_lines` checks lines of 1,023 to 2,049 beats against the model, whose count does not stop.
 - The model decides each frame's reference use when ingress closes the frame. A read give-up that comes after that point, while the frame's fill still runs, is not seen by the model, and no test reaches that case.
 - Dynamic detection replaces an untrusted line y+2 by line y-2 instead of its concealed value, because the six-line window does not hold raw line y+4.
 - Ingress loss detection relies on the sensor keeping its line period near the end of a frame (see the ingress specification).
