@@ -248,15 +248,17 @@ Runs that did not give a layout:
 
 `make gls GLS_UNIT=<unit> GLS_NETLIST=<netlist>` puts the synthesized netlist of one unit (`make synth-unit-<unit>`) in place of its RTL in the top-level testbench, runs the tests of `GLS_TEST` in Verilator, and resets the design from X in Icarus, checking that every control output is known after reset. Verilator 5.052 runs the library's flop primitives out of order, so that a flop with asynchronous set and reset took the new value of its D on the same edge, and the `ant_dpc` netlist failed `clean_recursion` that way while the same netlist matched its RTL beat for beat in Icarus. The Verilator run therefore takes its flop models from `dv/gls/ant_gls_seq_cells.v`, and `make gls-cells`, the first step of `make gls`, runs a chain of the flop types the netlists use against the same chain in RTL (the library's models in Verilator differ in 357 of 400 cycles, ours and the library's in Icarus in none). The reset check keeps the library's models.
 
-The testbench counts the refine requests and the vectors of the motion search through `ant_me_port_if`, an interface bound to the ports of `ant_me`, which the unit's netlist has as well. The Verilator build of the `ant_me` netlist took 3.5 GB and 66 minutes on the shared host. At that rate per cell the `ant_mrg` netlist (332,333 cells) needs about 6.6 GB, which fits beside one layout. `ant_me` instantiates `ant_ref_compand` and `ant_tnr` instantiates `ant_mrg_recip`, so the gate-level file list keeps those two RTL files when their own unit is the netlist, which is flattened. The first build of the `ant_ref` netlist stopped there, and the second was stopped in Verilator's front end after 40 minutes to free the host, so it has no result.
+The testbench counts the refine requests and the vectors of the motion search through `ant_me_port_if`, an interface bound to the ports of `ant_me`, which the unit's netlist has as well. The Verilator build of the `ant_me` netlist took 3.6 GB, and its whole gate-level run 10 minutes. At that rate per cell the `ant_mrg` netlist (332,333 cells) needs about 6.6 GB, which fits beside one layout. `ant_me` instantiates `ant_ref_compand` and `ant_tnr` instantiates `ant_mrg_recip`, so the gate-level file list keeps those two RTL files when their own unit is the netlist, which is flattened. The first build of the `ant_ref` netlist stopped there, and the second was stopped in Verilator's front end after 40 minutes to free the host, so it has no result.
+
+The `ant_ing` and `ant_me` netlists are of the final tree and the `ant_tnr` netlist of commit 063a493 (see Synthesis and timing). The other rows come from earlier rounds, on RTL of those units that has not changed since.
 
 | Unit | Cells of the simulated netlist | Tests, seed 1 | Reset from X |
 | --- | ---: | --- | --- |
 | `ant_csr` | 11,282 | `clean_recursion`, `csr_access` pass | pass |
-| `ant_ing` | 76,511 | `clean_recursion`, `ing_edge_losses` pass | pass |
+| `ant_ing` | 76,476 | `clean_recursion`, `ing_edge_losses`, `repair_long_lines` pass | pass |
 | `ant_dpc` | 121,062 | `clean_recursion`, `dpc_static_map` pass | pass |
-| `ant_tnr` | 191,659 | `clean_recursion` passes | pass |
-| `ant_me` | 176,332 | `clean_recursion` passes | pass |
+| `ant_tnr` | 193,379 | `clean_recursion`, `tnr_thresholds_1023` pass | pass |
+| `ant_me` | 177,222 | `clean_recursion`, `me_late_fill` pass | pass |
 | `ant_ref` | 212,227 | not run | not run |
 | `ant_mrg` | | not run | not run |
 
