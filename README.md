@@ -250,7 +250,7 @@ Runs that did not give a layout:
 
 The testbench counts the refine requests and the vectors of the motion search through `ant_me_port_if`, an interface bound to the ports of `ant_me`, which the unit's netlist has as well. The Verilator build of the `ant_me` netlist took 3.6 GB, and its whole gate-level run 10 minutes. At that rate per cell the `ant_mrg` netlist (332,333 cells) needs about 6.6 GB, which fits beside one layout. `ant_me` instantiates `ant_ref_compand` and `ant_tnr` instantiates `ant_mrg_recip`, so the gate-level file list keeps those two RTL files when their own unit is the netlist, which is flattened. The first build of the `ant_ref` netlist stopped there, and the second was stopped in Verilator's front end after 40 minutes to free the host, so it has no result.
 
-The `ant_ing` and `ant_me` netlists are of the final tree and the `ant_tnr` netlist of commit 063a493 (see Synthesis and timing). The other rows come from earlier rounds, on RTL of those units that has not changed since.
+The `ant_ing` and `ant_me` netlists are of the final tree and the `ant_tnr` netlist of commit 063a493 (see Synthesis and timing). The other rows come from earlier rounds.
 
 | Unit | Cells of the simulated netlist | Tests, seed 1 | Reset from X |
 | --- | ---: | --- | --- |
