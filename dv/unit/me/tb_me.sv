@@ -22,9 +22,10 @@ module tb_me;
   localparam int Hb = H / 4;
   localparam int TW = W / 16;
   localparam int TH = H / 16;
-  localparam int NF = 25;
+  localparam int NF = 33;
   localparam int RfLatency = 6;
   localparam int HoldCycles = 2000;
+  localparam int RaceWait = 2 * W + 100;  // cycles a race row waits after its last input line
   localparam int MaxCycles = 20 * NF * H * W / 4;
 
   // CLOCK AND RESET
@@ -115,6 +116,8 @@ module tb_me;
   int me_en[NF];
   int stop_line[NF];
   int stop_word[NF];
+  int stop_gap[NF];  // cycles from the beat completing line stop_line-1 to the stop beat, 0 for any
+  int race_row[NF];  // tile row waiting for line stop_line-1 when the fill stops, -1 for none
   int true_dx[NF];
   int true_dy[NF];
   int zero_coarse[NF];
@@ -361,6 +364,8 @@ module tb_me;
 
   int period8[8] = '{0, 1, 3, 2, 5, 4, 1, 2};
   int period4[4] = '{0, 1000, 4000, 6000};
+  int race_dx[8] = '{6, -10, 12, -4, 8, -14, 10, -6};
+  int race_dy[8] = '{8, 4, -6, -12, 10, 2, -8, 14};
 
   function automatic void scenes();
     int rx = 2 * $urandom_range(16) - 16;
@@ -378,6 +383,8 @@ module tb_me;
       zero_refine[f] = 1024;
       zero_shift[f]  = 1;
       fill_late[f]   = 0;
+      stop_gap[f]    = 0;
+      race_row[f]    = -1;
     end
 
     scene_shift(0, "shift (16,16)", 16, 16, 0, 0);
@@ -507,6 +514,24 @@ module tb_me;
     stop_word[23] = 0;
     scene_shift(24, "held fill after a late stop", 6, 8, 43, 0);
     for (int f = 21; f <= 24; f++) fill_late[f] = 1;
+
+    // Fill stops right after the beat that completes line 16ty+31 while tile row ty waits for it,
+    // 1 to 5 cycles later for row 0 and 1 to 3 for row 1. The row has every line it needs, so it
+    // is searched. Frames too short for a line after 16ty+31 run as plain shifts.
+    for (int k = 0; k < 8; k++) begin
+      automatic int f = 25 + k;
+      automatic int ty = (k < 5) ? 0 : 1;
+      automatic int gap = (k < 5) ? k + 1 : k - 4;
+      scene_shift(f, "", race_dx[k], race_dy[k], 50 + k, 1);
+      name[f] = $sformatf("shift (%0d,%0d), noisy", race_dx[k], race_dy[k]);
+      if (16 * ty + 32 < H) begin
+        race_row[f] = ty;
+        stop_line[f] = 16 * ty + 32;
+        stop_word[f] = 0;
+        stop_gap[f] = gap;
+        name[f] = $sformatf("race, stop %0d after line %0d", gap, 16 * ty + 31);
+      end
+    end
   endfunction
 
   // CONFIGURATION
@@ -569,8 +594,13 @@ module tb_me;
   // Frames whose last beat has been taken
   int in_taken = 0;
   longint in_done_cycle[NF];
+  longint in_row_cycle[NF];  // last input line of a race frame's waiting row taken
 
   always @(posedge clk) begin
+    if (rst_n && mrg_valid && me_pix_ready && mrg_sb[ANT_SB_EOL] && in_taken < NF &&
+        race_row[in_taken] >= 0 &&
+        int'(mrg_sb[ANT_SB_LINE_LSB+:ANT_SB_LINE_W]) == 16 * race_row[in_taken] + 15)
+      in_row_cycle[in_taken] = cycle;
     if (rst_n && mrg_valid && me_pix_ready && mrg_sb[ANT_SB_EOF]) begin
       in_done_cycle[in_taken] = cycle;
       in_taken++;
@@ -583,10 +613,16 @@ module tb_me;
   int port_lines[NF];
   bit port_stopped[NF];
   longint port_first_cycle[NF];
+  longint race_line_cycle[NF];  // beat completing line 16ty+31 of a race frame
+  longint race_stop_cycle[NF];
 
   always @(posedge clk) begin
     if (rst_n && fill_valid) begin
+      automatic int ty = race_row[fill_beat_frame];
       if (port_first_cycle[fill_beat_frame] == 0) port_first_cycle[fill_beat_frame] <= cycle;
+      if (ty >= 0 && int'(fill_line) == 16 * ty + 31 && int'(fill_word) == W / 16 - 1)
+        race_line_cycle[fill_beat_frame] <= cycle;
+      if (ty >= 0 && fill_word == ANT_ME_FILL_STOP) race_stop_cycle[fill_beat_frame] <= cycle;
       if (fill_word == ANT_ME_FILL_STOP) port_stopped[fill_beat_frame] <= 1'b1;
       else if (int'(fill_word) == W / 16 - 1) port_lines[fill_beat_frame] <= int'(fill_line) + 1;
     end
@@ -738,9 +774,24 @@ module tb_me;
   int fill_lines_done[NF];
   int fill_bin_frame = 0;
   int fill_stops = 0;
+  int fill_idle = 0;  // cycles since the last fill beat was driven
+
+  // Band space first. A race frame sends the beat completing line 16ty+31 only once the row has
+  // waited RaceWait cycles after its last input line, and its stop beat stop_gap cycles later.
+  function automatic bit fill_may_send();
+    int f = fill_frame;
+    int ty = race_row[f];
+    if (!(fill_line_no < 50 || (out_frame == f && lines_out >= fill_line_no - 33))) return 0;
+    if (ty >= 0 && fill_line_no == stop_line[f] && fill_word_no == stop_word[f])
+      return fill_idle >= stop_gap[f];
+    if (ty >= 0 && fill_line_no == 16 * ty + 31 && fill_word_no == W / 16 - 1)
+      return in_row_cycle[f] > 0 && cycle >= in_row_cycle[f] + RaceWait;
+    return $urandom_range(2) != 0;
+  endfunction
 
   always @(posedge clk) begin
     fill_valid <= 1'b0;
+    fill_idle++;
     if (rst_n && fill_frame < NF) begin
       if (!fill_active) begin
         if (fill_go[fill_frame]) begin
@@ -757,11 +808,9 @@ module tb_me;
             fill_frame++;
           end
         end
-      end else if ((fill_line_no < 50 || (out_frame == fill_frame && lines_out >= fill_line_no - 33))
-                   && $urandom_range(
-              2
-          ) != 0) begin
+      end else if (fill_may_send()) begin
         fill_valid <= 1'b1;
+        fill_idle = 0;
         fill_beat_frame <= fill_frame;
         fill_line <= ANT_Y_W'(fill_line_no);
         if (fill_line_no == stop_line[fill_frame] && fill_word_no == stop_word[fill_frame]) begin
@@ -994,6 +1043,30 @@ module tb_me;
       for (int f = 0; f < NF; f++)
       if (fill_late[f] && !(fill_after_input[f] && port_first_cycle[f] > in_done_cycle[f]))
         fail($sformatf("f%0d fill not later than its input", f));
+    // Each race frame reached its case: the row's last input line in before the line that
+    // completes its reference, the stop beat exactly stop_gap cycles after that line, and a vector
+    // other than zero in the row, which a row wrongly given zero vectors loses.
+    for (int f = 0; f < NF; f++) begin
+      automatic int ty = race_row[f];
+      automatic int moved = 0;
+      if (ty < 0) continue;
+      for (int tx = 0; tx < TW; tx++)
+      if (exp_mvx[f][ty][tx] != 0 || exp_mvy[f][ty][tx] != 0) moved++;
+      $display(
+          "frame %0d row %0d: input line %0d at %0d, line %0d complete at %0d, stop beat at %0d", f,
+          ty, 16 * ty + 15, in_row_cycle[f], 16 * ty + 31, race_line_cycle[f], race_stop_cycle[f]);
+      if (race_line_cycle[f] == 0 || race_stop_cycle[f] - race_line_cycle[f] != stop_gap[f])
+        fail($sformatf(
+             "f%0d stop beat %0d cycles after line %0d, expected %0d",
+             f,
+             race_stop_cycle[f] - race_line_cycle[f],
+             16 * ty + 31,
+             stop_gap[f]
+             ));
+      if (in_row_cycle[f] == 0 || in_row_cycle[f] + RaceWait > race_line_cycle[f])
+        fail($sformatf("f%0d row %0d did not wait for line %0d", f, ty, 16 * ty + 31));
+      if (moved == 0) fail($sformatf("f%0d row %0d has no vector other than zero", f, ty));
+    end
     if (margin_moves[19] == 0) fail("the fixed margin decided no search");
     if (margin_moves[20] == 0) fail("the relative margin decided no search");
     if (errors == 0) $display("TEST PASSED");
