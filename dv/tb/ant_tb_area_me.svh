@@ -736,6 +736,164 @@ class test_me_late_fill_stop extends test_me_late_fill;
   endtask
 endclass
 
+// FILL STOP RIGHT AFTER TILE ROW 0'S REFERENCE
+// One 64 x 64 exposure whose texture moves by a random even step every frame. In every odd frame
+// R is held from the fill's first AR until tile row 0 has its 16 lines and waits for its
+// reference, and then flows back to back. SLVERR on word j of reference line 32, j = 0 to 3 in
+// frames 1, 3, 5 and 7, comes j + 1 beats after the last beat of line 31. Row 0 has every line it
+// needs and keeps its vectors, and rows 1 to 3 run without a reference. The error leaves both
+// buffers invalid, so each even frame restarts.
+class test_me_fill_stop_race extends test_me_late_fill;
+  localparam int FRAMES = 8;
+  localparam int ERROR_LINE = 32;
+  int hold;
+  bit [31:0] error_addr[FRAMES];
+  longint row0_input_end[FRAMES];  // last beat of input line 15
+  longint first_output[FRAMES];
+
+  function new(ant_env e);
+    super.new(e);
+    cfg.height = 64;
+    cfg.derive();
+    hold = 700 + 50 * int'(e.seed % 4);
+  endfunction
+
+  // Row 0's last line arrives about 640 cycles into the frame, so a hold of 700 cycles or more
+  // keeps the row waiting while the pool takes the lines behind it.
+  virtual function void knobs();
+    super.knobs();
+    env.axi.r_hold_for = hold;
+  endfunction
+
+  function int error_word(int n);
+    return (n - 1) / 2;
+  endfunction
+
+  task watch_rows();
+    int frame_in = -1;
+    int lines = 0;
+    int frame_out = -1;
+    forever begin
+      @(posedge env.sys.clk);
+      if (!env.sys.rst_n) continue;
+      if (env.sen.tvalid) begin
+        if (env.sen.tuser[0]) begin
+          frame_in++;
+          lines = 0;
+        end
+        if (env.sen.tlast && ++lines == 16 && frame_in >= 0 && frame_in < FRAMES)
+          row0_input_end[frame_in] = env.now();
+      end
+      if (env.out.tvalid && env.out.tready && env.out.tuser[0] && ++frame_out < FRAMES)
+        first_output[frame_out] = env.now();
+    end
+  endtask
+
+  // The frame's R beats in its fill window: lines 0 to 31 whole and OKAY, and one error beat at
+  // the chosen word, j + 1 cycles after line 31's last beat. That beat must come before the
+  // frame's first output beat and four line periods after row 0's last input line, which covers
+  // the two lines that concealment waits for.
+  function void check_case(int n);
+    ant_r_rec_t beats[$];
+    ant_frame_result_t r;
+    bit [31:0] line32 = fill_base(n) + 32'(ERROR_LINE) * 32'(cfg.pitch);
+    bit [31:0] last31 = line32 - 32'(cfg.pitch) + 32'(2 * int'(cfg.width) - 32);
+    longint last31_cycle = -1;
+    longint error_cycle = -1;
+    int filled = 0;
+    int errors = 0;
+    int j = error_word(n);
+
+    fill_beats(n, beats);
+    foreach (beats[i]) begin
+      if (beats[i].resp != ANT_AXI_RESP_OKAY) begin
+        errors++;
+        if (beats[i].addr == error_addr[n]) error_cycle = beats[i].cycle;
+      end else if (beats[i].addr < line32) begin
+        filled++;
+      end
+      if (beats[i].addr == last31 && beats[i].resp == ANT_AXI_RESP_OKAY)
+        last31_cycle = beats[i].cycle;
+    end
+    ant_log::info($sformatf(
+        "frame %0d: line 15 in at %0d, line 31's last R beat at %0d, SLVERR on word %0d of line 32 at %0d, first output beat at %0d, from the frame start",
+        n, row0_input_end[n] - frames[n].start_cycle, last31_cycle - frames[n].start_cycle, j,
+        error_cycle - frames[n].start_cycle, first_output[n] - frames[n].start_cycle));
+    if (filled != ERROR_LINE * int'(cfg.width) / 16 || errors != 1 || error_cycle < 0 ||
+        last31_cycle < 0)
+      ant_log::error($sformatf(
+          "frame %0d: %0d OKAY beats of lines 0 to 31 and %0d error beats, expected %0d and 1 at %08h",
+          n, filled, errors, ERROR_LINE * int'(cfg.width) / 16, error_addr[n]));
+    else if (error_cycle - last31_cycle != j + 1)
+      ant_log::error($sformatf("frame %0d: error beat %0d cycles after line 31's last beat, expected %0d",
+                               n, error_cycle - last31_cycle, j + 1));
+    if (row0_input_end[n] == 0 || row0_input_end[n] + 4 * PERIOD > last31_cycle ||
+        first_output[n] <= last31_cycle)
+      ant_log::error($sformatf(
+          "frame %0d: tile row 0 did not wait for line 31 (line 15 in at %0d, first output beat at %0d)",
+          n, row0_input_end[n], first_output[n]));
+
+    // The model gives rows 1 to 3 zero vectors, so its count is row 0's.
+    if (!env.sb.result_of(env.sb.epoch, n, r)) begin
+      ant_log::error($sformatf("frame %0d never closed", n));
+      return;
+    end
+    ant_log::info($sformatf("frame %0d: %0d tiles of row 0 with a vector in the model", n,
+                            r.moved_tiles));
+    if (r.restarted || r.moved_tiles == 0)
+      ant_log::error($sformatf(
+          "frame %0d: restarted %0d, %0d tiles of row 0 with a vector in the model, expected a search that moves",
+          n, r.restarted, r.moved_tiles));
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame f;
+    ant_frame_result_t r;
+
+    for (int n = 1; n < FRAMES; n++) begin
+      steps.push_back(2 * rng.range(1, 4) * (rng.chance(50) ? 1 : -1));
+      steps.push_back(2 * rng.range(-4, 4));
+    end
+    scene = shift_scene(32'h5709ace, steps);
+    setup();
+    for (int n = 0; n < FRAMES; n++) begin
+      f = frame(0, 0);
+      f.vblank = (BLANKING > f.min_vblank()) ? BLANKING : f.min_vblank();
+      frames.push_back(f);
+      send(f);
+    end
+    ant_log::info($sformatf("fill stop race: %s, steps %p, R held %0d cycles in odd frames",
+                            cfg.describe(), steps, hold));
+    fork
+      watch_rows();
+    join_none
+
+    // The error of the frame before is over once its restarted successor starts.
+    for (int n = 1; n < FRAMES; n += 2) begin
+      env.wait_until(frames[n].start_cycle - 1);
+      env.clear_errors();
+      error_addr[n] = fill_base(n) + 32'(ERROR_LINE) * 32'(cfg.pitch) + 32'(32 * error_word(n));
+      env.read_error(error_addr[n], error_addr[n] + 31, ANT_AXI_RESP_SLVERR);
+      env.axi.hold_r_at(fill_base(n));
+    end
+    env.drain();
+
+    if (env.sb.frames_checked != FRAMES || env.sb.frames_data_checked != FRAMES)
+      ant_log::error($sformatf("%0d frames checked (%0d with data), the test sends %0d",
+                               env.sb.frames_checked, env.sb.frames_data_checked, FRAMES));
+    for (int n = 0; n < FRAMES; n += 2)
+    if (!env.sb.result_of(env.sb.epoch, n, r) || !r.restarted)
+      ant_log::error($sformatf("frame %0d did not restart", n));
+    for (int n = 1; n < FRAMES; n += 2) check_case(n);
+    expect_counter(ANT_EV_RD_ERR, FRAMES / 2);
+    expect_counter(ANT_EV_REF_RESTART, FRAMES / 2);
+    expect_counter(ANT_EV_POOL_FULL, 0);
+    expect_counter(ANT_EV_LINE_DROP, 0);
+    expect_counter(ANT_EV_FRAME_DROP, 0);
+    expect_counter(ANT_EV_LINE_MISSING, 0);
+  endtask
+endclass
+
 // TEST FACTORY
 function automatic ant_test make_test_me(string name, ant_env env);
   case (name)
@@ -761,6 +919,10 @@ function automatic ant_test make_test_me(string name, ant_env env);
     end
     "me_late_fill_stop": begin
       test_me_late_fill_stop t = new(env);
+      return t;
+    end
+    "me_fill_stop_race": begin
+      test_me_fill_stop_race t = new(env);
       return t;
     end
     default: return null;
