@@ -365,6 +365,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - me_late_fill_stop
      - As ``me_late_fill`` with five frames and ME_EN 1, 1, 0, 1, 1. SLVERR on word 2 of line 15 of frame 2's reference, removed when frame 3 starts, and R withheld in frames 2 and 4
      - Every frame matches, the one error beat more than one line period after frame 2's last input line, frame 3 restarted with no AR, every fill beat of frames 2 and 4 more than one line period after the frame's last input line, frame 4 has tiles with a non-zero vector in the model, RD_ERR 1 and REF_RESTART 2
+   * - me_fill_stop_race
+     - As ``me_late_fill`` with H = 64, eight frames with ME_EN 1 and a texture moving by a random even step per frame. In frames 1, 3, 5 and 7 every R beat is withheld for 700 to 850 cycles (by seed) from the fill's first AR, so that tile row 0 waits for its reference lines, and then flows back to back. SLVERR on word j of line 32 of the reference, j = 0, 1, 2 and 3 in turn, so the error beat comes j + 1 cycles after the last beat of line 31 and the fill fails at line 32
+     - Every frame matches, the even frames restarted and the odd ones not. In each odd frame lines 0 to 31 arrive whole with OKAY, the one error beat is j + 1 cycles after line 31's last beat, that beat is at least four line periods after the sensor sent line 15 and before the frame's first output beat, and tile row 0 has tiles with a non-zero vector in the model. RD_ERR 4 and REF_RESTART 4
    * - me_full_frame
      - As ``me_full_width`` at 3840 x 2160 with three frames, buffers at 0x0100_0000 and 0x0200_0000. Run by ``make full-frame``, not in the list
      - As ``me_full_width``
@@ -553,7 +556,7 @@ The checks of the new tests failed where they should. Before the edge rule reach
 Narrow frames
 ~~~~~~~~~~~~~
 
-``narrow_motion_16`` to ``narrow_motion_128`` send six frames of texture moving by a random even step of up to 16 pixels per frame through the whole block at W = 16, 32, 48, 64 and 128, with H = 64 on odd seeds and 48 on even seeds, whose last tile row has the parity of the next frame's first. At W = 16 and 32 the vector table's pending word is read through its bypass, which no test at W = 64 or more reaches. The unit testbench of ``ant_me`` also builds at other sizes with ``TB_ME_WIDTH`` and ``TB_ME_HEIGHT``, and ``make unit`` runs it at 128 x 64 and at 128 x 16. At 16 lines a frame's only tile row is done before a late fill of the frame can end, so there a frame with ME_EN = 0 whose fill and stop beat come late, followed by a frame whose fill is held back, checks that the search waits for its own frame's reference lines. ``a_vec_pend_kept`` fails on a copy whose pending word misses its write turn, and a copy without the bypass fails ``a_vector_even`` and the scoreboard at W = 16 and 32. ``a_vec_read_idle`` states that no vector is read while a tile row is searched, which the 16-line delay line gives.
+``narrow_motion_16`` to ``narrow_motion_128`` send six frames of texture moving by a random even step of up to 16 pixels per frame through the whole block at W = 16, 32, 48, 64 and 128, with H = 64 on odd seeds and 48 on even seeds, whose last tile row has the parity of the next frame's first. At W = 16 and 32 the vector table's pending word is read through its bypass, which no test at W = 64 or more reaches. The unit testbench of ``ant_me`` also builds at other sizes with ``TB_ME_WIDTH`` and ``TB_ME_HEIGHT``, and ``make unit`` runs it at 128 x 64 and at 128 x 16. At 16 lines a frame's only tile row is done before a late fill of the frame can end, so there a frame with ME_EN = 0 whose fill and stop beat come late, followed by a frame whose fill is held back, checks that the search waits for its own frame's reference lines. At 64 lines eight frames stop their fill 1 to 5 cycles after the beat that completes line 31 while tile row 0 waits for it, or 1 to 3 cycles after line 47 while row 1 waits, and the waiting row must still be searched, because it has every line it needs. ``a_vec_pend_kept`` fails on a copy whose pending word misses its write turn, and a copy without the bypass fails ``a_vector_even`` and the scoreboard at W = 16 and 32. ``a_vec_read_idle`` states that no vector is read while a tile row is searched, which the 16-line delay line gives.
 
 Reduced-size build
 ~~~~~~~~~~~~~~~~~~
