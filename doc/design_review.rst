@@ -234,3 +234,8 @@ These faults were found by tests and proofs after the RTL was written. They were
      - medium
      - The end beat's total has 11 bits.
      - ``repair_long_lines``, ``unit_ing``
+   * - TR12
+     - Tile row 0 waits for its reference lines. The fill fails with an error beat one cycle after the beat that completes line 31. The stop beat set the fill-stopped flag three cycles before the binned row of lines 28 to 31 reached the row count, so the row started with its reference incomplete and got zero vectors, although every line it needs had arrived.
+     - medium
+     - The stop beat passes through as many stages as the binning before it counts.
+     - ``me_fill_stop_race``, ``unit_me``, checker ``a_zero_line_missing``

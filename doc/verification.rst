@@ -677,7 +677,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` over each unit's files and a fixed operator list, half in control logic. Each draw was committed before any run of its rows, and later draws only add rows. Each row names the check that kills it: a test, found by running the suite against the mutant, or a proof. ``make mutants`` applies each row to a copy of the committed tree and runs its check, every row of the table, and ends with ``N passed, M failed, W waived, K known survivors``. A build error, a wall-clock time-out or a proof that does not finish never counts as a kill. Before any mutant is built, every row's check is looked up. A test must be found by the runner of the unmutated simulation build, which ``make mutant-lookup T=<names>`` asks without running the test. An eqy proof must name the module of the row's file as its top, and an x-propagation proof must name a unit whose two harness modules are in ``dv/mutants`` of the committed tree. A row whose check is not found fails as ``no-such-test`` and is not run. A failed test counts as a kill only when its log shows that the runner started it, so the runner's ``no such test`` is never a kill. The target fails on a failed row and on more than two waived rows. A row listed as a known survivor names its check in front of its reason and is run like any other. It counts as a known survivor while it survives, and as failed once its check kills it, so that the list shrinks. No row is listed so now. ``scripts/mutants.py check`` reports every row whose old text is not at its line and every row whose check is not found.
 
-The table holds 44 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), and M13 left when the zero extension it widened went from ``ant_tnr_lane`` in the split of the denoiser. Both lines are gone from the design. M23, M24, M26 and M27 left when the ingress line classification moved into new files. Three of those lines had moved rather than gone, so their rows are back with their original faults on the lines that now do the same job: M24 on the timeout of ``ant_ing_timer`` (its ``!tim_beat``), M26 on the virtual start of the same module (the ``&&`` before the line timer's compare) and M27 on the +63 saturation of the balance in ``ant_ing_balance``. M27 had been a known survivor and is now killed by ``ing_balance_saturate``, which also kills M39. M23 dropped the negation of the boundary in front of the balance update, and the update is now a select on ``advance`` without a negation, so its fault has no place on any line. M23, M24 and M26 were killed by tests before they left. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. No fault was rewritten and no row redrawn. M41 to M43 were written by hand, one for each bus wait mend of the reference engine, rather than drawn. M41 drops the offered AR from the read watchdog's waiting term and is killed by ``bus_ar_never_accepted``. M42 holds each W job until its AW handshake, which brings back W waiting for AWREADY with the burst length unchanged, and is killed by ``bus_w_before_aw``. M43 removes the stop beat of an abort in a fill start cycle and is killed by ``abort_fill_start``. No test that existed before these mends kills M41 or M43. M44 to M47 were also written by hand, one for each mend of the threshold, late-fill and long-line faults. M44 and M45 compare the unsaturated difference with OCC and with EDGE again, and ``tnr_thresholds_1023`` kills both. M46 clears the search's reference-row count at every tile row's end instead of at the next decision, which for a frame of one tile row is the old clear, and ``me_late_fill`` kills it. M47 forms the end beat's total in 10 bits again and is killed by ``repair_long_lines``.
+The table holds 45 rows. The first draw had 30. M06 left when the dead clip of exposure 0's flat level was removed from ``ant_mrg_setup`` (the level cannot reach it, because exposure 0's ratio is loaded as 256 at every frame start), and M13 left when the zero extension it widened went from ``ant_tnr_lane`` in the split of the denoiser. Both lines are gone from the design. M23, M24, M26 and M27 left when the ingress line classification moved into new files. Three of those lines had moved rather than gone, so their rows are back with their original faults on the lines that now do the same job: M24 on the timeout of ``ant_ing_timer`` (its ``!tim_beat``), M26 on the virtual start of the same module (the ``&&`` before the line timer's compare) and M27 on the +63 saturation of the balance in ``ant_ing_balance``. M27 had been a known survivor and is now killed by ``ing_balance_saturate``, which also kills M39. M23 dropped the negation of the boundary in front of the balance update, and the update is now a select on ``advance`` without a negation, so its fault has no place on any line. M23, M24 and M26 were killed by tests before they left. M31 to M36 were drawn on the motion search and M37 to M40 on the reworked ingress files. No fault was rewritten and no row redrawn. M41 to M43 were written by hand, one for each bus wait mend of the reference engine, rather than drawn. M41 drops the offered AR from the read watchdog's waiting term and is killed by ``bus_ar_never_accepted``. M42 holds each W job until its AW handshake, which brings back W waiting for AWREADY with the burst length unchanged, and is killed by ``bus_w_before_aw``. M43 removes the stop beat of an abort in a fill start cycle and is killed by ``abort_fill_start``. No test that existed before these mends kills M41 or M43. M44 to M48 were also written by hand, one for each mend of the threshold, late-fill, long-line and stop-beat faults. M44 and M45 compare the unsaturated difference with OCC and with EDGE again, and ``tnr_thresholds_1023`` kills both. M46 clears the search's reference-row count at every tile row's end instead of at the next decision, which for a frame of one tile row is the old clear, and ``me_late_fill`` kills it. M47 forms the end beat's total in 10 bits again and is killed by ``repair_long_lines``. M48 lets the fill's stop beat count as soon as it arrives again, ahead of the rows binned before it, and is killed by ``me_fill_stop_race``.
 
 ``make mutants`` on this tree, two rows at a time, ended with ``35 passed, 0 failed, 2 waived, 0 known survivors``: 32 rows killed by their test, M03 proved by eqy and M01 and M38 proved by SymbiYosys. Against the model, M24 failed its test at the FRAME_TIMEOUT counter and M26 and M27 at the output pixels. Five rows are not killed by a test:
 
