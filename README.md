@@ -99,19 +99,21 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 
 ### Synthesis and timing
 
-`make synth ABC_AREA=1` (whole design, ASAP7, Yosys with the slang front end and area mapping, OpenSTA at 575 MHz, slow corner, data pins only before placement) took 49 minutes, with a peak of 5.3 GB, on the RTL of the final tree. Every path meets. The worst path of the design is the one from `ant_ref`'s fill data into the search's fill register, at +49.3 ps over three levels. The map write data of the defect map reaches each of the four map RAMs through its own write register, and the worst path there meets by 543.6 ps.
+`make synth ABC_AREA=1` (whole design, ASAP7, Yosys with the slang front end and area mapping, OpenSTA at 575 MHz, slow corner, data pins only before placement) took 48 minutes, with a peak of 5.3 GB, on the RTL of the final tree. Every path meets. The worst path of the design is the one from `ant_ref`'s fill data into the search's fill register, at +49.3 ps over three levels. The map write data of the defect map reaches each of the four map RAMs through its own write register, and the worst path there meets by 543.6 ps.
 
 | Unit | Cells | Macros | Macro bits | Worst setup slack | Path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| `ant_ing` | 81,669 | 360 | 2,949,120 | +136.9 ps | frame timeout register to the pool macros' enables |
+| `ant_ing` | 81,703 | 360 | 2,949,120 | +152.2 ps | backstop register to the pool macros' enables |
 | `ant_dpc` | 123,744 | 172 | 987,136 | +543.6 ps | map write flag into a map RAM's read row register |
-| `ant_mrg` | 331,590 | 0 | 0 | +230.5 ps | `ant_dpc` output FIFO pointer into the first merge stage |
-| `ant_me` | 174,428 | 216 | 1,749,248 | +49.3 ps | `ant_ref` fill data into the search's fill register |
-| `ant_tnr` | 244,018 | 20 | 163,840 | +516.5 ps | output count to the history macros' write enables |
+| `ant_mrg` | 324,717 | 0 | 0 | +175.7 ps | `ant_dpc` output FIFO pointer into the first merge stage |
+| `ant_me` | 174,965 | 216 | 1,749,248 | +49.3 ps | `ant_ref` fill data into the search's fill register |
+| `ant_tnr` | 245,301 | 20 | 163,840 | +502.1 ps | output count to the history macros' write enables |
 | `ant_ref` | 222,069 | 616 | 5,046,272 | +151.7 ps | fill data register of a band group, 1 level |
-| `ant_csr` | 11,687 | 0 | 0 | +862.1 ps | `ant_ing` exposure register to the shadow bank registers |
+| `ant_csr` | 11,687 | 0 | 0 | +841.4 ps | `ant_ing` exposure register to the shadow bank registers |
 | top | 5 | | | +780.6 ps | `penable` to `prdata` |
-| total | 1,189,210 | 1,384 | 10,895,616 | 0 failing endpoints | |
+| total | 1,184,191 | 1,384 | 10,895,616 | 0 failing endpoints | |
+
+The same run on commit 063a493, before the ingress and stop-beat mends, gave `ant_mrg` 331,590 cells at +230.5 ps on the same kind of path, although its RTL is the same in both, so a unit's figures move by a few percent from run to run.
 
 Each unit is also synthesized on its own, with the port delays of the SDC standing in for its neighbours (`make synth-unit-<unit>`, ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement):
 
