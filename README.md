@@ -80,10 +80,10 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 116 of 116 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
+| Top-level tests | 130 of 130 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
 | Tests through the macro models | 4 of 4 runs pass | all pass | `make test-macros` |
 | Tests of the reduced-size ingress build | 18 of 18 runs pass, 14 top-level tests and the `ant_ing` unit testbench on 4 seeds | all pass | `make test-reduced` |
-| Unit testbenches | 9 of 9 runs pass | all pass | `make unit` |
+| Unit testbenches | 12 of 12 runs pass | all pass | `make unit` |
 | Throughput at W = 3840, 4,259-cycle line period, three exposures at full occupancy, stagger 16 and 16, random motion, read latency 100 to 400 cycles, every feature on | three 64-line frames, no dropped line, pixel or frame, every tile row's vectors within one line period of its last line (3,893 cycles at most) | no drop | `make test` (`me_full_width`) |
 | Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 1,817 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
@@ -91,11 +91,11 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
 | PSNR gain after 8 static frames, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | +4.94 dB textured, +5.68 dB smooth | at least 4 dB | `make psnr` |
 | PSNR change in the moving region, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
-| Line and branch coverage | 99.2% of lines and 99.0% of branches over 116 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
-| Cover points | 77 of 77 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
-| Formal proofs | 16 of 16 tasks pass: the write watchdog's event exactly after WR_WDOG blocked cycles, full ledger included, and the W beats of an offered burst within three cycles whatever AWREADY does, never more than one burst ahead of the AW handshakes, by 4-induction (`ref_wdog`), the read watchdog's event exactly after RD_WDOG waiting cycles, an AR that is never accepted included, by 24-induction (`ref_count`), ingress geometry, data, slots and timeout bound proven, read bound, no read after a give-up and the failed fill of an abort in a fill start cycle proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (865 s), a frame with a read abort from its fill start cycle never validating its buffer to depth 40 with the abort left free (`ref_valid_abort`), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
-| Mutants | 40 rows: 35 killed by their test, M03 proved equivalent with eqy, M01 and M38 proved by x-propagation in SymbiYosys to change a reset value that no output shows, M17 and M33 waived with a reason, no known survivor | all killed, at most two waived | `make mutants` |
-| CI time | 1,940 s (32.3 minutes) for both blocks on 8 cores, the longest chain the coverage build and test list (660 s), the simulation build (134 s) and the mutants (1,146 s), the proofs 866 s | about 30 minutes | `.ci/run` |
+| Line and branch coverage | 99.2% of lines and 99.0% of branches over 130 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
+| Cover points | 79 of 79 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
+| Formal proofs | 16 of 16 tasks pass: the write watchdog's event exactly after WR_WDOG blocked cycles, full ledger included, and the W beats of an offered burst within three cycles whatever AWREADY does, never more than one burst ahead of the AW handshakes, by 4-induction (`ref_wdog`), the read watchdog's event exactly after RD_WDOG waiting cycles, an AR that is never accepted included, by 24-induction (`ref_count`), ingress geometry, data, slots and timeout bound proven, read bound, no read after a give-up and the failed fill of an abort in a fill start cycle proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (733 s), a frame with a read abort from its fill start cycle never validating its buffer to depth 40 with the abort left free (`ref_valid_abort`), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
+| Mutants | 45 rows: 40 killed by their test, M03 proved equivalent with eqy, M01 and M38 proved by x-propagation in SymbiYosys to change a reset value that no output shows, M17 and M33 waived with a reason, no known survivor | all killed, at most two waived | `make mutants` |
+| CI time | 2,387 s (39.8 minutes) for both blocks on 8 cores, the longest chain the coverage build and test list (572 s), the simulation build (128 s) and the mutants (1,687 s), the proofs 733 s | about 30 minutes | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -331,7 +331,7 @@ Figures come from the same run of `.ci/run` as Anteater-ISP's, unless another ta
 | Line and branch coverage | every unit at 98.1% or more of lines and 100% of branches, 99.6% and 100% in all; two elaboration-time exclusions with a reason | 90% per unit | `make ltm-coverage` |
 | Cover points | 39 of 40 hit, with points for every design review row and every fault among them; `c_smooth_stall` is waived because it cannot be reached | all hit or listed | `make ltm-coverage` |
 | Formal proofs | 6 of 6 tasks pass at small sizes: the input unit's geometry by 3-induction, its timeout bound by abc pdr, its progress step by 6-induction, the output FIFO's credit bound by 4-induction, two cover tasks | all pass | `make ltm-formal` |
-| Mutants | 30 rows: 23 killed by their test, L01, L02, L13, L23 and L24 proved by x-propagation to change a reset value that no output shows, L16 and L18 waived with a reason. In the CI run L13's proof could not read its harness, which named a signal the grid's timing fix had renamed; with the harness corrected, `scripts/mutants.py --table dv/mutants/ltm_mutants.tsv run --only L13` proves it | all killed, at most two waived | `make ltm-mutants` |
+| Mutants | 30 rows: 23 killed by their test, L01, L02, L13, L23 and L24 proved by x-propagation to change a reset value that no output shows, L16 and L18 waived with a reason. | all killed, at most two waived | `make ltm-mutants` |
 
 `make ltm-synth` (ASAP7, Yosys with the slang front end, OpenSTA at 575 MHz, slow corner, data pins only before placement) of the final tone mapper RTL gives 335,944 cells, 188 macros and 115,967 um^2, with no failing endpoint. The first run had 6,693, from RAM address and select nets that fanned out to 800 small macros of the grid banks (-7,563.6 ps) and 116 of the splat slots (-728.8 ps). The banks and slots are now built from wider parts that map to fewer, larger macros, and each grid bank registers its own access.
 
@@ -357,7 +357,7 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, and in a frame that a give-up cuts every word written must match while missing words are allowed.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
-- CI takes 1,940 s for both blocks, past the half hour it aims at. The mutants start only when the test list has freed its cores and its simulation build is done, about 800 s in, and take 1,146 s. Each top-level run has a wall-clock limit of 600 s. The slowest run, `fault_recovery` seed 2, took 303 s in this CI run, and it has taken 507 s on a loaded host.
+- CI takes 2,387 s for both blocks, past the half hour it aims at. The mutants start only when the test list has freed its cores and its simulation build is done, about 700 s in, and take 1,687 s for 45 rows on 4 cores. Each top-level run has a wall-clock limit of 600 s. The slowest run, `fault_recovery` seed 2, took 267 s in this CI run, and it has taken 507 s on a loaded host.
 - Tone mapper layout: `syn/ltm/config.mk` and `syn/ltm/constraint.sdc` set the block up for the flow, but no layout has been run. At 335,944 cells the block is far past one run, and no reduced configuration or slice runs are set up yet, so it has no layout, no hold figure and no gate-level run. Its tightest path before placement is the grid builder's blur at +34.4 ps, and each grid bank's registers drive the pins of 35 macros, which layout will have to buffer.
 - Tone mapper mutants L16 and L18 are waived, which uses the two waivers of that table. Each changes a reset value that is reloaded before use. The x-propagation proof of L18 on `ant_ltm_grid` did not decide within 1,500 s.
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
