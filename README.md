@@ -85,7 +85,7 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Tests of the reduced-size ingress build | 18 of 18 runs pass, 14 top-level tests and the `ant_ing` unit testbench on 4 seeds | all pass | `make test-reduced` |
 | Unit testbenches | 12 of 12 runs pass | all pass | `make unit` |
 | Throughput at W = 3840, 4,259-cycle line period, three exposures at full occupancy, stagger 16 and 16, random motion, read latency 100 to 400 cycles, every feature on | three 64-line frames, no dropped line, pixel or frame, every tile row's vectors within one line period of its last line (3,893 cycles at most) | no drop | `make test` (`me_full_width`) |
-| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 1,817 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
+| Full size, 3840 x 2160, three frames, random motion | every one of 6,220,800 output beats and 1,555,200 reference words matches the model, the 97,200 write bursts also by position, no drop, every one of 405 timed tile rows' vectors within one line period (3,893 cycles at most), 28.3 million cycles, 1,668 s wall time, on the RTL of the final tree | no drop, all match | `make full-frame` (outside CI) |
 | Merge error against float64 from 64 codes at F = 2 | 0.18% worst on ramps, 0.25% worst on noisy scenes | 0.5% | `make accuracy` |
 | Monotonic ramp across every knee | no falling step on 354 ramps, with and without the ghost test | none | `make accuracy` |
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
