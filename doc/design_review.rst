@@ -2,7 +2,7 @@
 Design review
 #############
 
-This document records the faults found in the plan. Each row gives a concrete failing case, the fix that changed the plan and the test or run that covers the fix. The first two rounds hold faults found before the RTL was written, the third holds faults in the later changes to the denoiser, the search and the defect detector, and the last section holds faults that tests and proofs found in the RTL.
+This document records the faults found in the plan. Each row gives a concrete failing case, the fix that changed the plan and the test or run that covers the fix. The first two rounds hold faults found before the RTL was written, the third holds faults in the later changes to the denoiser, the search and the defect detector, and the last section holds faults that tests, proofs and readings found after the RTL was written.
 
 The last column names these checks:
 
@@ -239,3 +239,8 @@ These faults were found by tests and proofs after the RTL was written. They were
      - medium
      - The stop beat passes through as many stages as the binning before it counts.
      - ``me_fill_stop_race``, ``unit_me``, checker ``a_zero_line_missing``
+   * - TR13
+     - Exposure 2, at staggers 2 and 5 and H = 32, loses lines 29 and 30 and sends line 31 on time. The line takes index 29, which the backstop has declared missing, so it is dropped at the port, and the next period renumbers it to 31. The specification declared only the skipped indices missing, so line 31 had no line and no rule declaring it missing while the frame already owed nothing, and the frame's EV_LINE_MISSING count was not decided. The RTL declares it missing at the renumbering; the top-level model waited for line 31's backstop, one period later, and would have dropped a frame starting in between.
+     - low
+     - A renumbered line that was dropped at the port has its new number declared missing as well. The top-level model follows.
+     - ``ing_renumber_dropped``, ``unit_ing``

@@ -118,7 +118,7 @@ At that virtual start B and c of the exposure keep their values, and its stagger
 At each exposure-0 line start (the end of a period):
 
 - B becomes B + c - 1.
-- If c = 1, the new B is negative and the line's number k is below H - 1, the one line of that period is renumbered from k to min(k - B, H - 1), the skipped indices are declared missing, the next index becomes the new number plus 1, and B becomes 0.
+- If c = 1, the new B is negative and the line's number k is below H - 1, the one line of that period is renumbered from k to min(k - B, H - 1), the skipped indices are declared missing, the next index becomes the new number plus 1, and B becomes 0. If that line was dropped at the port, its new number is declared missing as well.
 - c becomes 0.
 
 A lost line therefore leaves the balance at -1 through the following period, whose single line is moved up by one. A late line comes with the on-time line in the same period, the balance returns to 0, and both keep their order. A period split by a virtual start can hold two lines and the next none, which also leaves the balance at 0. In the single-loss case this is the rule "an empty period followed by a period with exactly one line".

@@ -289,6 +289,7 @@ class ant_model_ing;
     ant_ing_line l;
     int k;
     int renumbered;
+    bit dropped;
     for (int e = 1; e < expn; e++) begin
       if (!started[e]) continue;
 
@@ -304,10 +305,13 @@ class ant_model_ing;
       if (period_count[e] == 1 && balance[e] < 0 && period_lines[e][0].index < height - 1) begin
         l = period_lines[e][0];
         k = l.index;
+        dropped = !l.stored;
         renumbered = k - balance[e];
         if (renumbered > height - 1) renumbered = height - 1;
         if (l.stored && k >= 0 && k < height) assigned[e][k] = 0;
         for (int y = k; y < renumbered; y++) declare_missing(e, y, cycle);
+        // A line dropped at the port leaves its new number without a line.
+        if (dropped) declare_missing(e, renumbered, cycle);
         l.index = renumbered;
         if (l.stored) begin
           if (status[e][renumbered] != OWED || assigned[e][renumbered]) begin

@@ -158,6 +158,84 @@ class test_ing_edge_losses extends ant_test;
   endtask
 endclass
 
+// RENUMBERED LINE DROPPED AT THE PORT
+// Exposure 2, at staggers 2 and 5, loses lines H-3 and H-2 and sends line H-1 on time. By the
+// period of line H-1 the backstop has declared line H-3 missing, so line H-1 takes index H-3 and
+// is dropped at the port. At the next period boundary the balance renumbers it to H-1, and as a
+// line dropped at the port its new number is declared missing too. Exposure 2 then owes nothing,
+// so the frame releases line H-1 at once instead of one period later at line H-1's backstop. The
+// next frame starts in between and must open, not be dropped as a frame start in an open frame.
+// The output must repair exactly lines H-3 to H-1 of exposure 2 of that frame.
+class test_ing_renumber_dropped extends ant_test;
+  localparam int S1 = 2;
+  localparam int S2 = 5;
+  localparam int Lost = 2;
+
+  ant_ing_tag_watch watch;
+
+  function new(ant_env e);
+    super.new(e);
+  endfunction
+
+  // The output never stalls, so the frame closes as soon as its last line is released.
+  virtual function void knobs();
+    env.sink.ready_percent = 100;
+    env.sink.stall_permille = 0;
+  endfunction
+
+  virtual task body();
+    ant_sensor_frame f;
+    int h;
+    int period;
+    int renumber_period;
+    int want[$];
+    int seen[$];
+
+    cfg.height = 32;
+    cfg.derive();
+    h = int'(cfg.height);
+    period = int'(cfg.line_period());
+    watch = new(env.out);
+    setup();
+    fork
+      watch.run();
+    join_none
+
+    send(frame(S1, S2 - S1));
+    f = frame(S1, S2 - S1);
+    for (int y = h - 1 - Lost; y < h - 1; y++) f.add(ant_fault::make(FAULT_LOST, 2, y));
+    send(f);
+    for (int y = h - 1 - Lost; y <= h - 1; y++) want.push_back(4 * y + 2);
+
+    // Line H-1 of exposure 2 starts in period H-1+S2 and is renumbered at the start of the next.
+    // The next frame starts 70% into that period, a third of a period before line H-1's backstop.
+    renumber_period = h + S2;
+    env.sensor.start_at(f.start_cycle + longint'(renumber_period) * period + longint'(7 * period / 10));
+    send(frame(S1, S2 - S1));
+    send(frame(S1, S2 - S1));
+    env.drain();
+
+    if (watch.tags.exists(1)) seen = watch.tags[1];
+    seen.sort();
+    if (seen != want)
+      ant_log::error($sformatf("frame 1: repaired lines (4 y + exposure) %p, expected %p", seen,
+                               want));
+    for (int n = 0; n < 4; n++)
+      if (n != 1 && watch.tags.exists(n) && watch.tags[n].size() != 0)
+        ant_log::error($sformatf("frame %0d: repaired lines %p in a clean frame", n, watch.tags[n]));
+    expect_counter(ANT_EV_FRAME_DROP, 0);
+    expect_counter(ANT_EV_FRAME_TIMEOUT, 0);
+    expect_counter(ANT_EV_LINE_DROP, 1);
+    expect_counter(ANT_EV_LINE_MISSING, Lost + 1);
+    if (env.model.cnt[ANT_EV_FRAME_DROP] != 0 || env.model.cnt[ANT_EV_LINE_MISSING] != Lost + 1)
+      ant_log::error($sformatf("the model counted %0d FRAME_DROP and %0d LINE_MISSING, expected 0 and %0d",
+                               env.model.cnt[ANT_EV_FRAME_DROP],
+                               env.model.cnt[ANT_EV_LINE_MISSING], Lost + 1));
+    if (env.sb.frames_checked != 4)
+      ant_log::error($sformatf("%0d of 4 frames checked", env.sb.frames_checked));
+  endtask
+endclass
+
 // OUTPUT HELD OFF AFTER A CLEAN FRAME
 // Staggers of at most 2. The output is held off from period H-16 of frame 1 until two frame
 // timeouts after its last input line has ended. The units behind ingress take only a few more
@@ -383,6 +461,10 @@ function automatic ant_test make_test_ing(string name, ant_env env);
     end
     "ing_edge_losses": begin
       test_ing_edge_losses t = new(env);
+      return t;
+    end
+    "ing_renumber_dropped": begin
+      test_ing_renumber_dropped t = new(env);
       return t;
     end
     "repair_long_lines": begin

@@ -824,6 +824,35 @@ module ant_ing_tb;
     sched_n[cursor] = 3;
     drain();
 
+    // A renumbered line dropped at the port. Exposure 2, at staggers 2 and 5, loses lines H-3 and
+    // H-2 and sends line H-1 on time. That line takes index H-3, which its backstop has already
+    // declared missing, so it is dropped at the port. The next period boundary renumbers it to H-1
+    // and declares H-1 missing with it, one period before H-1's own backstop. The frame closes at
+    // once, so the next frame, which starts in that period, opens.
+    $display("test: renumbered line dropped at the port");
+    start_at_cursor();
+    mark_events();
+    missing_lanes.delete();
+    begin
+      real ready_was = ready_p;
+      ready_p = 1.0;
+      clear_plan();
+      f_lost[2][cfg_h-3] = 1;
+      f_lost[2][cfg_h-2] = 1;
+      f_stop = cfg_h + 5 + 1;  // up to the period of the renumbering, which has no line
+      gen_frame(3, cfg_h, 8, 2, 5, period, order012, 3 * period / 4);
+      clear_plan();
+      gen_frame(3, cfg_h, 8, 2, 5, period, order012, blank3);
+      drain();
+      expect_missing('{200 + cfg_h - 3, 200 + cfg_h - 2, 200 + cfg_h - 1});
+      if (events_since(ANT_EV_LINE_DROP) != 1)
+        fail($sformatf("%0d line drops, expected the renumbered line's 1",
+                       events_since(ANT_EV_LINE_DROP)));
+      if (events_since(ANT_EV_FRAME_DROP) != 0)
+        fail("the frame that starts after the renumbering was dropped");
+      ready_p = ready_was;
+    end
+
     // Runt frames and a frame start while lines are owed
     $display("test: runt frames");
     start_at_cursor();
