@@ -182,6 +182,9 @@ Each test runs on fixed seeds at W = 64 to 256 and H = 32 to 64, with three expo
    * - ing_edge_losses
      - Five frames. In frame 1 exposure 0 loses the line of the period in which exposure 1's frame start falls (line 6 at stagger 6 and 6), and in frame 3 that of exposure 2's frame start (line 12 at stagger 4 and 8). In frame 2, at stagger 8 and 8, exposures 1 and 2 lose lines H-3 and H-2, which come after exposure 0's last line. With ``ANT_REDUCED`` a stagger of 8 becomes 6
      - In every output frame the lines with a repaired tag are exactly the lost lines. A frame start counted in the wrong period, or a tail loss found at the wrong line, would tag another line
+   * - ing_renumber_dropped
+     - Four frames at stagger 2 and 3 (s2 = 5), H = 32, the output never stalled. In frame 1 exposure 2 loses lines 29 and 30 and sends line 31 on time. It takes index 29, already past its backstop, so it is dropped at the port and renumbered to 31 at the next period boundary. Frame 2 starts 0.7 periods after that boundary, before line 31's backstop
+     - Frame 1 repairs exactly lines 29 to 31 of exposure 2, FRAME_DROP and FRAME_TIMEOUT stay 0, LINE_DROP is 1 and LINE_MISSING 3 in the block and the model, all four frames checked. A model or design that waits for line 31's backstop drops frame 2
    * - ing_held_output
      - Three frames at staggers of at most 2. The output is held off from line period H-16 of frame 1 until two frame timeouts after its last input line, and frame 2 follows once that hold is over
      - FRAME_TIMEOUT and POOL_FULL stay zero, every frame's data checked, and STATUS.BUSY is still high one timeout and two line periods after frame 1's last line, so the output and not the sensor held the frame
@@ -568,6 +571,7 @@ The same target then runs the unit testbench of ``ant_ing`` built with ``ANT_RED
 - The clean frames raise no event.
 - The frame whose exposures start past both windows has exposure 1's frame start rejected. Exposure 2's comes after the frame has closed.
 - The pool-full frame drops lines for lack of a slot.
+- A line that takes an index its backstop has already declared missing is dropped at the port and renumbered at the next period boundary, and its new number is declared missing then: exposure 2 at staggers 2 and 5 loses lines H-3 and H-2 and sends H-1 on time, the missing lanes are exactly those three lines, one line is dropped, and the frame that starts before H-1's own backstop opens.
 - No frame times out while the output is held off for ten frame timeouts after its last line has arrived, in a clean frame and in one whose exposure 2 lost line H-1, which the backstop declares missing.
 - Lines of 1,023 to 2,049 beats ended by ``tlast`` pulse LINE_TRUNC and never LINE_PAD, with three exposures and with one. With one exposure a line of 1,020 beats without ``tlast`` runs into the next as one line of 1,028 beats.
 - Every frame's line 0 leaves the unit within 25 cycles of the cycle the model resolved it. The runs took 7 to 11 cycles at both sizes. An exposure given up late keeps the data right and need not fill a 30-slot pool, so only this timing shows it.
