@@ -554,7 +554,7 @@ The figures below come from one run of ``.ci/run`` on a clean clone, with an emp
    * - ``make psnr``
      - see Denoising below
 
-The checks of the new tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78. ``tnr_texture_kept`` fails on a copy of the denoiser with the old linear kernel (4,096 of 4,096 pixels changed in each of three frames). ``fault_recovery`` seeds 2 and 3 failed while ``ant_ing`` lacked the measured tail period and the moved frame start of the ingress specification, and pass with them. ``me_reset_search`` resets the block while frame 2 is searched, a few cycles after a refine request, and checks the restart and the vectors after it. The model's counts of the read watchdog, the write watchdog and the write-response deadline were shown to fail ``dram_stop_recover`` and ``fault_recovery`` seed 3 on a temporary model that counted RD_WDOG twice. The unit case of the write watchdog's expiry in an AW decision fails on the RTL before the fix (``ap_no_aw_in_wr_giveup`` on seeds 1 and 7) and passes after it.
+The checks of the new tests failed where they should. Before the edge rule reached ``ant_dpc``, ``dpc_edge_pairs`` failed on both seeds, the block counting 42 beats with a dynamic correction against the model's 78. ``tnr_texture_kept`` fails on a copy of the denoiser with the old linear kernel (4,096 of 4,096 pixels changed in each of three frames). ``fault_recovery`` seeds 2 and 3 failed while ``ant_ing`` lacked the measured tail period and the moved frame start of the ingress specification, and pass with them. ``me_reset_search`` resets the block while frame 2 is searched, a few cycles after a refine request, and checks the restart and the vectors after it. The model's counts of the read watchdog, the write watchdog and the write-response deadline were shown to fail ``dram_stop_recover`` and ``fault_recovery`` seed 3 on a temporary model that counted RD_WDOG twice. The unit case of the write watchdog's expiry in an AW decision fails on the RTL before the fix (``ap_no_aw_in_wr_giveup`` on seeds 1 and 7) and passes after it. ``ing_renumber_dropped`` was run on a copy of the top-level model that declared only the skipped indices of a renumbered line missing: on both seeds the model dropped frame 2 as a frame start in an open frame, which the block opened, and the run failed with 21 errors; with the rule both seeds pass.
 
 Narrow frames
 ~~~~~~~~~~~~~
