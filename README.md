@@ -76,11 +76,11 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 wit
 
 ## Measured results
 
-Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME of the commit that has every RTL, test and model change of this README, on 8 cores shared with other builds and test runs, unless another target is named. Later commits change documentation only. Layout and gate-level figures come from the runs named with them.
+Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empty HOME of the commit that has every RTL, test and model change of this README, on 8 cores, unless another target is named. Later commits change documentation only. Layout and gate-level figures come from the runs named with them.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests | 130 of 130 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
+| Top-level tests | 132 of 132 runs pass, every output beat, reference word and event counter against the model, with every unit checker bound | all pass | `make test` |
 | Tests through the macro models | 4 of 4 runs pass | all pass | `make test-macros` |
 | Tests of the reduced-size ingress build | 18 of 18 runs pass, 14 top-level tests and the `ant_ing` unit testbench on 4 seeds | all pass | `make test-reduced` |
 | Unit testbenches | 12 of 12 runs pass | all pass | `make unit` |
@@ -91,11 +91,11 @@ Figures come from one run of `.ci/run` (`make ci`) on a clean clone with an empt
 | Merge error at F = 0 below 100 codes | 0.81% worst, a limit of the 20-bit format | stated | `make accuracy` |
 | PSNR gain after 8 static frames, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | +4.94 dB textured, +5.68 dB smooth | at least 4 dB | `make psnr` |
 | PSNR change in the moving region, register reset values except the scene settings and the noise, sigma and alpha tables from the scene's noise model (verification plan, Denoising figures) | -0.00 dB on both moving sequences, with 654 of 2,408 and 2,372 of 3,328 moving-region pixels on the spatial path | within 0.5 dB | `make psnr` |
-| Line and branch coverage | 99.2% of lines and 99.0% of branches over 130 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
+| Line and branch coverage | 99.2% of lines and 99.0% of branches over 132 runs, every unit at 97.5% or more of both; the elaboration-time functions of the two RAM wrappers are excluded with a reason | 90% per unit | `make coverage` |
 | Cover points | 79 of 79 hit, the five corner cases of the requirements among them | all hit or listed | `make coverage` |
-| Formal proofs | 16 of 16 tasks pass: the write watchdog's event exactly after WR_WDOG blocked cycles, full ledger included, and the W beats of an offered burst within three cycles whatever AWREADY does, never more than one burst ahead of the AW handshakes, by 4-induction (`ref_wdog`), the read watchdog's event exactly after RD_WDOG waiting cycles, an AR that is never accepted included, by 24-induction (`ref_count`), ingress geometry, data, slots and timeout bound proven, read bound, no read after a give-up and the failed fill of an abort in a fill start cycle proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (1,212 s), a frame with a read abort from its fill start cycle never validating its buffer to depth 40 with the abort left free (`ref_valid_abort`), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
+| Formal proofs | 16 of 16 tasks pass: the write watchdog's event exactly after WR_WDOG blocked cycles, full ledger included, and the W beats of an offered burst within three cycles whatever AWREADY does, never more than one burst ahead of the AW handshakes, by 4-induction (`ref_wdog`), the read watchdog's event exactly after RD_WDOG waiting cycles, an AR that is never accepted included, by 24-induction (`ref_count`), ingress geometry, data, slots and timeout bound proven, read bound, no read after a give-up and the failed fill of an abort in a fill start cycle proven by 24-induction, the blend weight never above its cap proven, no reference read or use after a read error, read watchdog, write error, write watchdog or deadline until rewritten to depth 47 (911 s), a frame with a read abort from its fill start cycle never validating its buffer to depth 40 with the abort left free (`ref_valid_abort`), the fill-stop beat to depth 16, four cover tasks reached | all pass, a bounded proof with its depth | `make formal` |
 | Mutants | 45 rows: 40 killed by their test, M03 proved equivalent with eqy, M01 and M38 proved by x-propagation in SymbiYosys to change a reset value that no output shows, M17 and M33 waived with a reason, no known survivor | all killed, at most two waived | `make mutants` |
-| CI time | 3,427 s (57.1 minutes) for both blocks on 8 cores shared with layout runs, the longest chain the coverage build and test list (684 s), the simulation build (217 s) and the mutants (2,525 s), the proofs 1,213 s | about 30 minutes | `.ci/run` |
+| CI time | 2,730 s (45.5 minutes) for both blocks on 8 cores, the longest chain the coverage build and test list (495 s), the simulation build (179 s) and the mutants (2,056 s), the proofs 911 s | about 30 minutes | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -400,7 +400,7 @@ This tree is not yet release 1.0. Every feature listed above is built and tested
 - `ing_balance_saturate` and `ing_balance2_saturate` are not in the reduced-size build's list. They check that a balance passes +63, which needs one exposure 63 lines ahead of its stagger, and the 30-slot pool of that build holds fewer lines than that. The unit testbench of `ant_ing` runs at both sizes.
 - Write bursts are compared by position only while an epoch has had no write give-up and no change of the watchdog limits, because the model does not predict which writes a give-up drops. After that the reference writes are still compared per frame by address, and in a frame that a give-up cuts every word written must match while missing words are allowed.
 - The moving PSNR sequences carry single-pixel highlights in the moving block that dynamic detection corrects at every threshold up to 1,024, in the merged input and the output alike. With detection off (`make psnr PSNR_ARGS=+DPCD_EN=0`) the moving regions give +6.40 and -0.43 dB.
-- CI takes 3,427 s for both blocks in this round's run, which shared the host with layout runs, and 2,387 s in the last round's, past the half hour it aims at either way. The mutants start only when the test list has freed its cores and its simulation build is done, about 900 s in, and took 2,525 s for 45 rows on 4 cores. Each top-level run has a wall-clock limit of 600 s. The slowest run, `fault_recovery` seed 2, took 314 s in this CI run, and it has taken 507 s on a loaded host.
+- CI takes 2,730 s for both blocks in this round's run and 3,427 s in the last round's, which shared the host with layout runs, past the half hour it aims at either way. The mutants start only when the test list has freed its cores and its simulation build is done, about 670 s in, and took 2,056 s for 45 rows on 4 cores. Each top-level run has a wall-clock limit of 600 s. The slowest run, `fault_recovery` seed 2, took 209 s in this CI run, and it has taken 507 s on a loaded host.
 - Tone mapper layout: `ant_ltm_in`, `ant_ltm_guide` and `ant_ltm_csr` pass whole. `ant_ltm_map` misses hold at the fast corner by 7.0 ps (see Layout). `ant_ltm_splat` and `ant_ltm_slice` have not run and the grid parent has not run, so the block has no gate-level run and those units have no hold figure. Its tightest path before placement is the grid builder's blur at +34.4 ps, and each grid bank's registers drive the pins of 35 macros, which layout will have to buffer.
 - Tone mapper mutants L16 and L18 are waived, which uses the two waivers of that table. Each changes a reset value that is reloaded before use. The x-propagation proof of L18 on `ant_ltm_grid` did not decide within 1,500 s.
 - The tone mapper's halo bound holds while both levels lie inside the grid's intensity range, Lfloor to Lfloor + 15 Bw. With Bw of 1/4 stop and Lfloor 0, regions at 10 and 18 stops both clamp into bin 15 and pixels beyond S from the edge deviate by up to 36.5%. `make ltm-accuracy` prints this case and does not count it. The halo is not checked on noisy scenes.
